@@ -1,0 +1,17 @@
+rtl/mrm_pkg.sv
+rtl/mrm_reg_pkg.sv
+rtl/mrm_sync.sv
+rtl/mrm_rst_sync.sv
+rtl/mrm_axil_slave.sv
+rtl/mrm_regfile.sv
+rtl/mrm_timebase.sv
+rtl/mrm_hint_sched.sv
+rtl/mrm_sense_imon.sv
+rtl/mrm_sense_volt.sv
+rtl/mrm_comp.sv
+rtl/mrm_div_srt4.sv
+rtl/mrm_div_arb.sv
+rtl/mrm_phase_mgr.sv
+rtl/mrm_dpwm.sv
+rtl/mrm_protect.sv
+rtl/mrm_top.sv
