@@ -1,0 +1,721 @@
+..
+   ==========================================================================
+   specification.rst : behaviour, number formats and timing of every unit
+   ==========================================================================
+
+=================================
+Marmolada-VRM Block Specification
+=================================
+
+1 Design
+========
+
+Marmolada-VRM is a single-clock digital controller for a one-to-eight-phase
+buck converter on a 0.75 V, 240 A rail fed from 12 V. One voltage loop turns
+the output-error sample into a common duty command, scales it by an exact
+Vref/Vin feedforward term and hands it to a DPWM with eight trailing-edge
+carriers. A current-balance loop adds a small trim per phase. The phase
+manager decides how many phases switch, from a decaying load estimate and from
+host hints. Protection watches every sample and can end a pulse, shut a phase
+or shut the rail.
+
+The ports, registers, reset behaviour and the outcome of requests that meet on
+one resource are given in the Marmolada-VRM Interface Specification. This
+document gives the behaviour and every number format behind them.
+
+The block is built from the units below.
+
+============================  =====================================================
+Unit                          Modules
+============================  =====================================================
+Registers and hint scheduler  ``mrm_axil_slave``, ``mrm_regfile``, ``mrm_timebase``,
+                              ``mrm_hint_sched``, ``mrm_hint_queue``
+Sense front end               ``mrm_sense_imon``, ``mrm_sense_volt``
+Compensator                   ``mrm_comp``, ``mrm_comp_coef``, ``mrm_comp_fast``
+Divider                       ``mrm_div_arb``, ``mrm_div_srt4``
+Phase manager                 ``mrm_phase_mgr``, ``mrm_phase_ctrl``,
+                              ``mrm_phase_est``, ``mrm_phase_balance``
+DPWM                          ``mrm_dpwm``, ``mrm_dpwm_chan``
+Protection                    ``mrm_protect``
+Common                        ``mrm_pkg``, ``mrm_reg_pkg``, ``mrm_sync``,
+                              ``mrm_rst_sync``
+============================  =====================================================
+
+2 Conventions
+=============
+
+2.1 Arithmetic
+--------------
+
+Every arithmetic path is exact integer arithmetic on the formats of section 3.
+The C reference model computes the same integers in 64-bit arithmetic. The
+following operators are used throughout.
+
+=====================  ========================================================
+Operator               Meaning
+=====================  ========================================================
+``x >>> s``            Arithmetic shift right (floor of x / 2^s)
+``rnd(x, s)``          ``(x + 2^(s-1)) >>> s``, rounding half up
+``sat(x, W)``          x limited to [-2^(W-1), 2^(W-1) - 1]
+``usat(x, W)``         x limited to [0, 2^W - 1]
+``term(c, x, s)``      ``rnd(c * x, s)``
+=====================  ========================================================
+
+2.2 Time
+--------
+
+One tick is one clock cycle (2.78 ns at 360 MHz). Every timer, timeout, dwell
+and latency register counts ticks unless its table says otherwise. Two times
+are compared on their signed 48-bit difference, never on raw values.
+
+3 Number Formats
+================
+
+Every value that crosses a unit boundary has one of the formats below. An
+``s`` prefix marks two's complement, ``u`` unsigned, and Qm.f gives integer
+and fraction bits.
+
+=========================  ========  ============================================
+Value                      Format    Scale
+=========================  ========  ============================================
+IMON raw code              u12       code = 2048 + 16 x I (A)
+Calibration gain           u16       Q2.14, 0x4000 is 1.0
+Calibration offset         u12       raw code at zero current
+Calibrated current         s16       1/64 A
+Average accumulator        s24       calibrated LSB with 8 fraction bits
+Raw average                u16       Q12.4 of the raw code
+Total current              s20       1/64 A
+Error sample               s10       0.5 mV, Vout minus the reference
+Filtered error             s16       Q10.6 of the error sample
+Vin sample                 u12       5 mV
+Filtered Vin               u16       Q12.4 of the Vin sample
+Vin accumulator            u24       Q12.12 of the Vin sample
+VREF register              u16       5/64 mV (78.125 uV), 9600 is 0.75 V
+Load-line resistance RLL   u16       2^-10 mOhm
+Droop                      u17       filtered-error LSB (2^-7 mV)
+Loop error e               s18       filtered-error LSB, positive when Vout is low
+Coefficients ki b0 b1 b2 g s24       applied with ``term(c, x, 12)``
+Coefficients a1 a2         s24       applied with ``term(c, x, 22)``
+I, P, u                    s24       Q2.22
+Feedforward FF             u24       Q0.24, Vref / Vin
+Duty D                     u16       Q0.16 of the period
+Soft-start ramp r          u17       Q1.16
+Trim                       s16       Q0.16 of the period
+Balance accumulator        s24       trim LSB with 8 fraction bits
+Estimate accumulator       s36       total-current LSB with 16 fraction bits
+Sharing quotient           u24       1/64 A per phase at full weight
+Period P                   u10       clock counts, 360 to 900
+=========================  ========  ============================================
+
+4 Sense Front End
+=================
+
+4.1 Current calibration
+-----------------------
+
+Each IMON channel may strobe as often as once every 8 cycles, and all eight
+may strobe in the same cycle. Every strobe is held in a per-phase register
+until the shared calibration multiplier takes it. The multiplier takes one
+phase per cycle in round-robin order, so every sample is calibrated within 8
+cycles of its strobe. A new strobe replaces a held sample that has not been
+taken yet. The calibrated sample is
+
+``ical = sat(rnd((code - offset) * gain, 12), 16)``
+
+where ``code - offset`` is a signed 13-bit difference. The calibrated stream
+(``o_cal_valid``, ``o_cal_phase``, ``o_cal_data``) carries one sample per
+cycle at most.
+
+4.2 Averages and zero cross
+---------------------------
+
+Every calibrated sample of phase p updates its average accumulator, and every
+raw strobe updates its raw average. With k = AVG_SHIFT,
+
+``acc = acc + (((ical << 8) - acc) >>> k)``, ``avg = acc >>> 8``
+
+``racc = racc + (((code << 8) - racc) >>> k)``, ``raw_avg = racc >>> 4``
+
+where acc is s24, racc is a 20-bit accumulator (Q12.8) and both reset to zero.
+The zero-cross output ``o_zc[p]`` is a one-cycle pulse with each calibrated
+sample of phase p that is below ZC_TH (signed compare).
+
+4.3 Total current
+-----------------
+
+In the cycle of each DPWM master wrap (``i_wrap``), the sense unit adds the
+averages of the phases that are in the switching set in that cycle. The sum is
+the total current, s20, presented with ``o_itot_valid`` at most 4 cycles
+later. A phase outside the switching set contributes zero.
+
+4.4 Output error and Vin
+------------------------
+
+The error sample is registered once and passed on with its valid (``o_err_raw``)
+and through a first-order filter. With k = ERR_SHIFT,
+
+``facc = (k == 0) ? (verr << 6) : facc + (((verr << 6) - facc) >>> k)``
+
+and ``o_err_filt = facc`` (s16, Q10.6). Both outputs and ``o_err_valid``
+appear in the same cycle, one cycle after the ADC strobe.
+
+The first Vin sample after reset loads the Vin accumulator directly
+(``vacc = vin << 12``). Every later sample updates it with k = VIN_SHIFT,
+
+``vacc = vacc + (((vin << 12) - vacc) >>> k)``, ``vinf = vacc >> 8``
+
+and ``o_vinf_valid`` strobes one cycle after the ADC strobe. Until the first
+sample ``o_vinf`` is zero.
+
+5 Compensator
+=============
+
+5.1 Update cadence
+------------------
+
+The compensator runs one update per accepted error sample. A sample is
+accepted when no sample was accepted in the previous 23 cycles, so samples
+spaced 24 cycles or more are always taken. A sample that arrives sooner is
+dropped and counts in DROP_COUNT, which saturates at 65535. Samples are
+accepted in every loop state.
+
+An update takes the droop, FF and loop state held in the cycle in which its
+sample is accepted. The new duty leaves the compensator with ``o_duty_valid``
+at most 18 cycles after the sample is accepted, so that the time from the
+ADC strobe at the block port to the duty register of the DPWM is at most 20
+cycles. Every term that uses only past samples is computed after the
+previous update.
+
+5.2 Loop error and droop
+------------------------
+
+At every total-current update the droop is recomputed and then held.
+
+``droop = LL_EN ? min(rnd(RLL * max(itot, 0), 9), 2^17 - 1) : 0``
+
+The loop error of update n is
+
+``e[n] = sat(-(err_filt[n] + droop), 18)``
+
+so a positive e means Vout is below its load-line setpoint
+(Vref - RLL x I).
+
+5.3 Control law
+---------------
+
+The law is a parallel form with an explicit integrator. With the coefficients
+of the active bank,
+
+``P[n] = sat(term(b0, e[n], 12) + term(b1, e[n-1], 12) + term(b2, e[n-2], 12)
+- term(a1, P[n-1], 22) - term(a2, P[n-2], 22), 24)``
+
+``inc = term(ki, e[n], 12)``
+
+``I[n] = freeze ? I[n-1] : sat(I[n-1] + inc, 24)``
+
+``u[n] = sat(I[n] + P[n], 24)``
+
+The sum inside P is exact before the one saturation. The integrator freezes
+when the fast path is active after this sample (section 5.6), when the
+previous update clamped the duty high and inc is positive, or when the
+previous update clamped the duty low and inc is negative.
+
+5.4 Duty and feedforward
+------------------------
+
+``onepu = 2^22 + u[n]``
+
+``Draw = (onepu <= 0) ? 0 : min((FF * onepu + 2^29) >> 30, 65535)``
+
+``D = (Draw > DUTY_MAX) ? DUTY_MAX : (Draw < DUTY_MIN) ? DUTY_MIN : Draw``
+
+The update clamps high when Draw > DUTY_MAX and clamps low when
+Draw < DUTY_MIN. The gain from u to Vout is then Vref at any Vin.
+
+5.5 Loop states and soft start
+------------------------------
+
+The loop has four states. OFF holds I, P, both error and P histories, the
+ramp, the clamp flags and the fast path at zero, and every update gives D = 0.
+
+===========  ==========================================================================
+State        Left when
+===========  ==========================================================================
+OFF          The rail runs (``i_rail_run``), to WAIT in the next cycle
+WAIT         At an accepted sample with the phases ready (``i_phases_ready``) and FF
+             valid and not stale, to SOFT_START; that sample is the first ramp update
+SOFT_START   At the update whose ramp reaches 1.0, to CLOSED after that update
+CLOSED       Never, except to OFF
+any          The rail stops, to OFF in the next cycle
+===========  ==========================================================================
+
+In WAIT every update gives D = 0. In SOFT_START each update adds SS_STEP to
+the ramp r, limited to 65536, and gives
+
+``D = min((FF * r + 2^23) >> 24, DUTY_MAX)``
+
+The loop closes with I, P and both histories at zero and the clamp flags
+clear, so the first closed update starts from u = 0 and D = FF.
+
+During SOFT_START the DPWM uses diode emulation whatever SKIP_EN says, and
+``o_ss_skip`` is set at each update whose raw error sample is zero or more
+(Vout at or above Vref). While it is set the DPWM skips every pulse. This
+keeps a pre-charged output from being sunk through the low-side switches, and
+keeps a lightly loaded output from overcharging under open-loop duty.
+
+5.6 Fast path
+-------------
+
+The fast path runs only in CLOSED and is evaluated at every update, with two
+counters that count updates.
+
+============  ====================================================================
+State         Behaviour at each update
+============  ====================================================================
+IDLE          Goes ACTIVE with count FP_MAX_ON when e[n] > FP_ENTRY, or when
+              SLOPE_EN is set and e[n] - e[n-1] > FP_SLOPE
+ACTIVE        Count decreases by one. Goes to HOLDOFF with count FP_HOLDOFF when
+              e[n] < FP_EXIT or the count reaches zero
+HOLDOFF       Count decreases by one. Goes IDLE when the count reaches zero
+============  ====================================================================
+
+A zero FP_MAX_ON acts as one, and a zero FP_HOLDOFF goes straight to IDLE.
+FP_ENTRY and FP_SLOPE are unsigned, FP_EXIT is signed, all in e units.
+``o_fast`` is high while the state is ACTIVE. It rises at most 6 cycles after
+the ADC strobe of the sample that trips it, which puts every ready phase HIGH
+through the DPWM (section 9.6).
+
+5.7 Coefficient banks
+---------------------
+
+Four banks each hold ki, b0, b1, b2, a1, a2 and g, where g is the DC gain of
+P from e (``(b0 + b1 + b2) / (1 + a1 + a2)``, scaled like b0). Software writes a
+shadow set and commits it to one bank with a single write. The active bank is
+the one that the phase manager selects from BANK_MAP for the switching phase
+count.
+
+A bank change (``i_bank_change``) or a commit takes effect at the first update
+boundary at or after the cycle after the request. The boundary of update n is
+the cycle of its ``o_duty_valid``. When the loop is not CLOSED a request
+takes effect in the cycle after it. A commit to a bank that is not active
+only writes the bank. A bank change, or a commit to the active bank, while
+CLOSED re-initializes the state from update n so that the duty does not step
+while the error is steady.
+
+``Pdc = sat(term(g, e[n], 12), 24)``
+
+``P[n] = P[n-1] = Pdc``, ``e[n-1] = e[n]``, ``I[n] = sat(u[n] - Pdc, 24)``
+
+Update n + 1 then runs the law with the new coefficients. With a steady e it
+gives P = Pdc and u = u[n]. A bank change and a commit that meet at one
+boundary give one re-initialization with the committed coefficients.
+
+6 Divider
+=========
+
+6.1 Quotient
+------------
+
+``mrm_div_srt4`` divides an unsigned dividend a of DVD_W bits by an unsigned
+divisor d of DVS_W bits. Its results are defined as exact integers.
+
+``q = floor(a / d)``, ``rem = a - q * d``, ``q_rnd = q + ((2 * rem >= d) ? 1 : 0)``
+
+The overflow flag is set when q_rnd is 2^Q_W or more, and the divide-by-zero
+flag when d is zero. With either flag set, q and q_rnd are 2^Q_W - 1 and rem
+is zero, so no result ever wraps. Otherwise rem < d and
+q * d + rem = a hold for every result.
+
+The divider is a radix-4 SRT divider with digit set {-2, ..., 2} and a
+carry-save partial remainder. The divisor is normalized by a leading-zero
+count. Each iteration picks a quotient digit from a constant selection table
+indexed by a few leading bits of the carry-save remainder and of the
+normalized divisor, and the iteration count is fixed by Q_W. The final
+remainder is assimilated once, and a negative remainder is corrected by
+adding d and subtracting one from q. The result is presented with a one-cycle
+``o_done`` a fixed number of cycles after ``i_start``, and ``o_busy`` is high
+from the start to the done. A start while busy is ignored.
+
+6.2 Clients
+-----------
+
+One divider with DVD_W = 40, DVS_W = 16 and Q_W = 24 serves two clients, one
+division at a time. Each client holds at most one pending request, and a newer
+request from the same client replaces the pending operands. When both are
+pending, the feedforward client goes first.
+
+==========  ========================================  =========================
+Client      Division                                  Requested at
+==========  ========================================  =========================
+FF          ``(VREF << 22) / vinf``, result q_rnd     every filtered Vin sample
+Sharing     ``(max(itot, 0) << 3) / N8``, result q_rnd every total-current update
+==========  ========================================  =========================
+
+N8 is the sum of the weights of the switching phases (section 8.3). A sharing
+request with N8 = 0 is not issued. A result with either flag set is
+discarded.
+
+6.3 Vin undervoltage
+--------------------
+
+While ``i_vin_uv`` is high no FF request is issued, and a pending one is
+dropped. An FF division during which ``i_vin_uv`` was high in any cycle is
+discarded. FF keeps its last good value. ``o_ff_stale`` is high from reset,
+rises in the cycle after ``i_vin_uv`` rises, and falls when an FF result is
+accepted. An accepted result strobes ``o_ff_valid`` with the new FF.
+
+7 Feedforward Use
+=================
+
+The feedforward is defined in section 5.4. Soft start waits for an FF that has
+been accepted since the last time it went stale.
+
+8 Phase Manager
+===============
+
+8.1 Ranks
+---------
+
+The usable set is the populated mask less every phase with a latched fault
+(``i_usable``). Rank r is the r-th usable phase by index, counting from zero.
+The switching count target N is held between N_MIN and the smaller of N_CFG
+and the usable count. In fixed mode N equals that upper limit. In automatic
+mode the estimate sets it (section 8.5). A rank that a hint holds or
+pre-activates (``i_hold``, ``i_prearm``) is always wanted, so N is at least
+one more than the highest such rank, within the usable count.
+
+8.2 Phase states
+----------------
+
+Each phase moves through the states below. A phase is switching in RAMP_IN,
+ON and RAMP_OUT, and its slot is its position by index among the switching
+phases.
+
+===========  =================================================================================
+State        Behaviour
+===========  =================================================================================
+OFF          Enable low, output TRI. Goes to WAKING with enable high when its rank is wanted
+             and the rail runs
+WAKING       Counts ticks. At the low-to-high edge of synchronized ready the count is the
+             measured wake latency. Goes to ON at full weight while the loop is OFF or WAIT,
+             otherwise to RAMP_IN with weight 1. After WAKE_TIMEOUT ticks without the edge
+             it reports a wake timeout
+RAMP_IN      Weight rises by one at each of its own period starts, to ON at 8
+ON           Weight 8. Goes to RAMP_OUT when its rank is no longer wanted
+RAMP_OUT     Weight falls by one at each of its own period starts. At 0 the enable falls and
+             the phase goes to OFF_WAIT. An add, hold or pre-activation that wants the rank
+             again turns it back to RAMP_IN from its present weight
+OFF_WAIT     Enable low. Goes to OFF once synchronized ready has been seen low and OFF_MIN
+             ticks have passed since the enable fell. Ready still high STUCK_TIMEOUT ticks
+             after the enable fell reports ready stuck
+===========  =================================================================================
+
+A rank that stops being wanted in WAKING drops its enable and goes to
+OFF_WAIT. A phase that becomes unusable, or every phase when the rail stops,
+drops its enable at once and goes to OFF_WAIT, except that a phase held LOW by
+the overvoltage response (``i_force_low``) keeps its enable until that ends.
+Synchronized ready that falls while a phase is switching reports ready lost.
+The wake latency of a phase is the reset value WAKE_DEFAULT until its first
+measurement. Each report is a one-cycle pulse to protection.
+
+``o_phases_ready`` is high when every wanted rank is ON.
+``o_rank_on_full[r]`` is high when the phase of rank r is ON.
+
+8.3 Counts and banks
+--------------------
+
+``o_n_switching`` is the number of switching phases, and ``o_n8`` the sum of
+their weights. The bank for a count n is the two-bit field n - 1 of BANK_MAP,
+and count 0 uses the field of count 1. ``o_bank_change`` pulses for one cycle
+whenever the switching count changes, and ``o_bank`` gives the bank for the
+new count in that cycle.
+
+8.4 Load estimate
+-----------------
+
+At every total-current update the estimate follows a higher current at once
+and otherwise decays toward it with a time constant of 2^k updates, k = EST_K
+(6 to 16).
+
+``acc = (itot > (acc >>> 16)) ? (itot << 16) : acc + (((itot << 16) - acc) >>> k)``
+
+``est = acc >>> 16``, with acc s36 reset to zero.
+
+8.5 Adding and shedding
+-----------------------
+
+In automatic mode the count is evaluated at every estimate update.
+ADD_TH[n] is the estimate at which n phases are needed (n = 2 to 8).
+The count rises at once to 1 + the number of n in 2..8 with est >= ADD_TH[n]
+when that is more than the present count, several phases at a time. It falls
+by one, shedding the highest rank, when all of the following hold.
+
+* est < ADD_TH[N] - HYST, signed.
+* DWELL ticks have passed since the last add or shed.
+* No hint holds rank N - 1.
+* The fast path is not active and has not been active in the last DWELL ticks.
+
+8.6 Current balance
+-------------------
+
+The balance loop runs at every sharing-quotient update (``i_share_valid``)
+with the quotient S and the averages in that cycle. A phase integrates when it
+is ON, the fast path is not active, and it was not truncated by overcurrent
+since the previous balance update.
+
+``err = S - avg``, s21
+
+``tacc = sat(tacc + ((BAL_KI * err) >>> 10), 24)`` for integrating phases
+
+The mean of the accumulators of the M phases that are ON is then removed, so
+that the trims always sum to nearly zero and the common duty stays with the
+voltage loop.
+
+``mean = (sum * RCP[M] + 2^15) >>> 16``, RCP = {65536, 32768, 21845, 16384,
+13107, 10923, 9362, 8192} for M = 1 to 8
+
+``tacc = sat(tacc - mean, BAL_LIM << 8)`` (limited to +-BAL_LIM x 256) for
+every ON phase. The trim of an ON phase is
+
+``trim = clamp((tacc >>> 8) + pterm, -BAL_LIM, BAL_LIM)``
+
+where ``pterm = (BAL_KP * err) >>> 10`` for an integrating phase and zero for
+a frozen one. A phase in RAMP_IN or RAMP_OUT holds its accumulator and has
+``trim = clamp(tacc >>> 8, -BAL_LIM, BAL_LIM)``. A phase in any other state has
+a zero accumulator and trim. The trims change only at a balance update.
+
+9 DPWM
+======
+
+9.1 Master counter and slots
+----------------------------
+
+The master counter runs from 0 to P - 1 and ``o_wrap`` is high in the cycle
+in which it is zero. In that cycle the DPWM takes the period register, the
+switching set, the slots and the switching count N, and keeps them for the
+master period. The start offset of slot j is
+
+``offset(j) = floor((2 * j * P + N) / (2 * N))``
+
+which is round(j x P / N) with halves rounded up. It is computed with a
+constant table of 1/(2N) with 18 fraction bits and a multiply, which is exact
+over the whole range. Each offset is known before the master count reaches it.
+
+9.2 Period start
+----------------
+
+A switching phase starts a period when the master count equals the offset of
+its slot, provided that its drive is allowed (``i_drive_ok``) and that at
+least its last on-count plus MIN_OFF counts have passed since its last period
+start. Otherwise it waits for the next occurrence of its offset. Re-spacing
+and a change of period therefore never shorten a pulse, and lengthen at most
+one off time per phase by at most one period. ``o_period_start[p]`` pulses in
+the cycle of each period start, skipped periods included.
+
+9.3 On-count and dither
+-----------------------
+
+Each phase latches its on-count at its period start. The count is computed
+ahead through one shared multiplier from a duty and trim that are at most 16
+cycles old.
+
+``Dp = clamp(D + trim, 0, 65535)``
+
+``prod = Dp * P``, ``base = prod >> 16``, ``frac = prod & 0xFFFF``
+
+``{carry, acc} = acc + frac`` (acc is u16, reset to zero and cleared whenever
+the phase leaves the switching set)
+
+``on = base + carry``
+
+The accumulator advances at every period start. The on-count is then limited.
+
+* If on < MIN_ON, the period is skipped in skip mode, and otherwise on = MIN_ON.
+* on is at most P - MIN_OFF.
+
+Skip mode is SKIP_EN, or the loop in SOFT_START. A period is also skipped
+when ``i_ss_skip`` is high, and when ``i_oc_hold`` of the phase is high at its
+start (section 9.5).
+
+9.4 Output
+----------
+
+From its period start a phase is HIGH for the on-count and LOW for the rest of
+the period. In skip mode it drives LOW for at least MIN_OFF counts after a
+pulse, then stays LOW until a zero-cross pulse of its own (``i_zc[p]``), and
+then TRI until its next period start. A skipped period is TRI throughout in
+skip mode and LOW throughout otherwise.
+
+9.5 Truncation
+--------------
+
+While ``i_truncate[p]`` is high a HIGH pulse ends as soon as it has lasted
+MIN_ON counts. The phase then stays LOW, or follows the skip-mode rule, until
+its next period start, and the fast path cannot drive it HIGH again in that
+period. A period whose start finds ``i_oc_hold[p]`` high is skipped.
+``o_truncated[p]`` pulses once for every period that was truncated or skipped
+for overcurrent.
+
+9.6 Fast-path override
+----------------------
+
+While ``i_fast`` is high every phase whose drive is allowed and that is not
+held for overcurrent goes HIGH as soon as it has been LOW or TRI for MIN_OFF
+counts, and stays HIGH until the override ends or it is truncated. When the
+override ends, a HIGH phase stays HIGH until it has lasted MIN_ON counts and
+then goes LOW. Normal periods resume at the next period start that meets
+section 9.2.
+
+9.7 Priorities
+--------------
+
+The outputs come straight from flops. The conditions act in this order.
+
+#. ``i_force_low[p]``: LOW, after MIN_ON if the phase is HIGH.
+#. No drive allowed: TRI at once. This is the only case that may cut a pulse
+   below MIN_ON.
+#. Truncation (section 9.5).
+#. Fast-path override (section 9.6).
+#. Normal periods (sections 9.2 to 9.4).
+
+No HIGH pulse is shorter than MIN_ON counts unless its drive was withdrawn, and
+no phase goes HIGH less than MIN_OFF counts after it left HIGH.
+
+10 Hint Scheduler
+=================
+
+10.1 Push and table
+-------------------
+
+A hint is pushed by writing HINT_TS_LO, HINT_TS_HI and then HINT_CMD, which
+holds the tag, the load L in 0.25 A steps and the duration D in units of 256
+ticks. The push is decided in order by the checks below, and the first that
+applies gives the result.
+
+===================================================================  =============  ==========
+Check                                                                Result         Response
+===================================================================  =============  ==========
+PREFETCH_EN clear                                                    PREFETCH_OFF   SLVERR
+T - now > 2^46                                                       TOO_FAR        SLVERR
+Tag live in the table                                                TAG_LIVE       SLVERR
+No free event-log entry beyond those reserved                        NO_LOG         SLVERR
+T + D - now < 0 (already over)                                       EXPIRED        OKAY
+Table holds 16 hints                                                 FULL           SLVERR
+Otherwise the hint is stored QUEUED                                  OK             OKAY
+===================================================================  =============  ==========
+
+An EXPIRED push logs an EXPIRED event and stores nothing. Every SLVERR result
+sets its sticky flag in HINT_STATUS and changes nothing else. The phase count
+a hint needs is fixed at push time as N_h = 1 + the number of n in
+2..N_CFG with ADD_TH[n] <= 16 x L.
+
+The table is kept sorted by the signed difference of timestamps, with ties in
+arrival order. It performs one insert, removal or fire per cycle.
+
+10.2 Firing and pre-activation
+------------------------------
+
+The lead of rank r is its wake latency plus (8 + HINT_MARGIN) x P ticks.
+L_max is the largest lead over the ranks below the usable count. The first
+QUEUED hint fires when T - now <= L_max, which includes every hint whose time
+has passed. At fire time the hint is late when some rank r < N_h that is not
+ON has T - now < lead(r), or when its T is earlier than the T of a hint that
+is already FIRED. A late hint logs ACTED_LATE at once. Any other FIRED hint
+logs ACTED at T when every rank below N_h is ON, and ACTED_LATE otherwise.
+
+A FIRED hint holds every rank r < N_h (``o_hold[r]``) until T + D, and
+pre-activates rank r (``o_prearm[r]``) from T - lead(r) until T + D. A FIRED
+hint leaves the table at T + D. The outputs are the OR over the FIRED hints.
+
+10.3 Cancel, prefetch off and the log
+-------------------------------------
+
+A write of HINT_CANCEL finds the hint by tag. A QUEUED hint is removed and logs
+CANCELLED. A FIRED hint is removed, which ends its holds and pre-activations,
+and logs RELEASED. A tag that is not live logs CANCEL_MISS. Clearing
+PREFETCH_EN empties the table, logging CANCELLED for each QUEUED hint and
+RELEASED for each FIRED one.
+
+The event log holds 32 events and is read by popping HINT_EVENT. It keeps one
+entry in reserve for the outcome of every live hint, and a push is refused
+unless an entry beyond those is free, so no outcome is ever lost. RELEASED and
+CANCEL_MISS events that find the log full are dropped and counted in
+HINT_DROPS.
+
+11 Protection
+=============
+
+11.1 Phase overcurrent
+----------------------
+
+Overcurrent is compared on the raw IMON code, one comparator per phase, against
+the per-phase raw limit OC_LIMIT, which software sets from that phase's
+calibration. The shared calibration multiplier cannot meet the detection
+latency for eight phases that strobe together. ``o_oc_hold[p]`` and
+``o_truncate[p]`` are registered in the cycle after each strobe of phase p, high
+when code >= OC_LIMIT[p], so that the DPWM output reacts within 3 cycles of
+the strobe at the port.
+
+Protection counts, per phase, consecutive periods that were truncated or
+skipped for overcurrent (``i_truncated``). A period start after a period
+without truncation clears the count. When the count reaches OC_COUNT the phase
+latches an overcurrent fault. An OC_COUNT of zero never latches.
+
+11.2 Faults
+-----------
+
+The causes below are latched. A phase cause latches a phase fault, which holds
+that phase TRI with its enable low and removes it from the usable set, so the
+other phases are re-ranked and re-spaced. A rail cause latches only while
+RAIL_EN is set, clears RAIL_EN (``o_rail_trip``) and stops the rail.
+
+=================  ============================================================  ===========
+Cause              Latched when                                                  Kind
+=================  ============================================================  ===========
+OVERCURRENT        Section 11.1                                                  Phase
+STAGE_FAULT        Synchronized fault line high on a populated phase             Phase
+READY_LOST         Report from the phase manager                                 Phase
+WAKE_TIMEOUT       Report from the phase manager                                 Phase
+READY_STUCK        Report from the phase manager                                 Phase
+OV                 OV_COUNT consecutive error samples above OV_TH                Rail
+UV                 UV_COUNT consecutive error samples below UV_TH, loop CLOSED   Rail
+VIN_UV             Vin undervoltage flag high                                    Rail
+NO_PHASE           Usable set empty                                              Rail
+=================  ============================================================  ===========
+
+The Vin undervoltage flag (``o_vin_uv``) is high from reset, rises at a
+filtered Vin sample below VINUV_TH and falls at one of VINUV_TH + VINUV_HYST or
+more. An OV_COUNT or UV_COUNT of zero acts as one.
+
+11.3 Responses
+--------------
+
+The rail runs (``o_rail_run``) while RAIL_EN is set and no rail cause is
+latched. Drive is allowed (``o_drive_ok[p]``) while the rail runs, the phase
+is enabled and its synchronized ready is high, and it has no phase fault. This
+output is combinational from synchronized ready, so that no phase leaves TRI
+unless ready was high in the cycle before.
+
+While OV is latched and the latest error sample is above OV_TH, every phase
+that is enabled and ready is held LOW (``o_force_low``). When a sample at or
+below OV_TH arrives the hold ends and the phases go TRI with their enables low.
+
+A write of one to a cause clears it. A cause that is set by hardware in the
+same cycle as its clear stays set. A phase becomes usable again when all its
+causes are clear. The rail starts again, through a new soft start, when
+software has cleared the rail causes and sets RAIL_EN.
+
+12 Latency Summary
+==================
+
+The latencies below are the limits that the testbench checks.
+
+=====================================================  =========================
+Path                                                   Limit (cycles)
+=====================================================  =========================
+Error strobe at the port to duty register of the DPWM  20
+Error strobe at the port to ``o_fast``                 6
+IMON strobe at the port to overcurrent truncation      5
+IMON strobe to calibrated sample                       8 + 3
+Master wrap to total current                           4
+=====================================================  =========================
