@@ -180,7 +180,10 @@ dropped and counts in DROP_COUNT, which saturates at 65535. Samples are
 accepted in every loop state.
 
 An update takes the droop, FF and loop state held in the cycle in which its
-sample is accepted. The new duty leaves the compensator with ``o_duty_valid``
+sample is accepted. An FF strobed in cycle t (``i_ff_valid``) is used by
+samples accepted in cycle t + 1 or later. The droop of a total-current update
+strobed in cycle t is used by samples accepted in cycle t + 4 or later, and an
+earlier sample uses the droop before it. The new duty leaves the compensator with ``o_duty_valid``
 at most 18 cycles after the sample is accepted, so that the time from the
 ADC strobe at the block port to the duty register of the DPWM is at most 20
 cycles. Every term that uses only past samples is computed after the
@@ -294,10 +297,11 @@ shadow set and commits it to one bank with a single write. The active bank is
 the one that the phase manager selects from BANK_MAP for the switching phase
 count.
 
-A bank change (``i_bank_change``) or a commit takes effect at the first update
-boundary at or after the cycle after the request. The boundary of update n is
-the cycle of its ``o_duty_valid``. When the loop is not CLOSED a request
-takes effect in the cycle after it. A commit to a bank that is not active
+A bank change (``i_bank_change``) or a commit in cycle t takes effect at the
+end of the first update whose sample is accepted after cycle t, once that
+update has given its duty. When the loop is not CLOSED a request takes effect
+in the cycle after it, and an update that is already under way when the loop
+leaves CLOSED applies nothing. A commit to a bank that is not active
 only writes the bank. A bank change, or a commit to the active bank, while
 CLOSED re-initializes the state from update n so that the duty does not step
 while the error is steady.
