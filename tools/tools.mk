@@ -1,0 +1,40 @@
+# =============================================================================
+# tools.mk : commands of the team simulator and synthesis tools
+# =============================================================================
+
+# ---------------------------------------------------------------------------
+# Simulation
+# ---------------------------------------------------------------------------
+SIM_RUN       := tools/sim.sh
+SIM_VERSION   := $(shell poppy --version 2>/dev/null | head -n 1)
+
+# ---------------------------------------------------------------------------
+# Elaboration check: latches, loops, undriven and multiply driven nets
+# ---------------------------------------------------------------------------
+ELAB_CMD       = gatesyn lint --top mrm_top --rules chip --no-latches --no-async \
+                 --rising-only --no-three-state -f $(RTL_F)
+
+# ---------------------------------------------------------------------------
+# Synthesis at the slow corner
+# ---------------------------------------------------------------------------
+ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_WC_LIBS := $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                 $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                 $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                 $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                 $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+
+SYNTH_CMD      = gatesyn --top mrm_top $(addprefix --lib ,$(ASAP7_WC_LIBS)) \
+                 --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
+                 --dont-use 'SDF*' --dont-use 'ICG*' \
+                 --sdc $(SYN_SDC) --same-polarity --threads $(NPROC) \
+                 --stat $(SYNTH_DIR)/cells.txt -o $(SYNTH_DIR)/mrm_top.v -f $(RTL_F)
+
+# ---------------------------------------------------------------------------
+# Presence of the team tools
+# ---------------------------------------------------------------------------
+.PHONY: tools-check
+tools-check:
+	@for tool in poppy gatesyn; do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
