@@ -136,56 +136,56 @@ types are RW (read and write), RO (read only), W1C (write one to clear), WO
 
 The control and configuration registers are listed below.
 
-=======  =================  ======  ==========  ================================================
-Offset   Name               Access  Reset       Fields
-=======  =================  ======  ==========  ================================================
-0x000    ID                 RO      0x4D524D31  Block identifier
-0x004    CTRL               RW      0           [0] RAIL_EN, [1] AUTO, [2] SKIP_EN, [3] LL_EN,
-                                                [4] PREFETCH_EN, [5] SLOPE_EN
-0x008    PHASE_CFG          RW      0x0000FF18  [3:0] N_CFG (1 to 8), [7:4] N_MIN (1 to 8),
-                                                [15:8] POPULATED mask
-0x00C    PERIOD             RW      360         [9:0] P in clock counts (360 to 900)
-0x010    MIN_TIME           RW      0x0000120B  [7:0] MIN_ON, [15:8] MIN_OFF, in counts
-0x014    DUTY_LIM           RW      0x40000000  [15:0] DUTY_MIN, [31:16] DUTY_MAX, Q0.16
-0x018    VREF               RW      9600        [15:0] reference, 78.125 uV
-0x01C    SS_STEP            RW      64          [15:0] ramp step per update, Q0.16
-0x020    RLL                RW      0           [15:0] load line, 2^-10 mOhm
-0x024    BANK_MAP           RW      0           [2n-1:2n-2] bank for n switching phases
-0x028    COEF_COMMIT        CMD     0           Write [1:0] bank to commit. Read [8] PENDING
-0x030    COEF_KI            RW      0           [23:0] shadow ki, reads sign-extended
-0x034    COEF_B0            RW      0           [23:0] shadow b0
-0x038    COEF_B1            RW      0           [23:0] shadow b1
-0x03C    COEF_B2            RW      0           [23:0] shadow b2
-0x040    COEF_A1            RW      0           [23:0] shadow a1
-0x044    COEF_A2            RW      0           [23:0] shadow a2
-0x048    COEF_G             RW      0           [23:0] shadow g, DC gain of P
-0x050    FP_ENTRY           RW      0xFFFF      [15:0] fast-path entry, e units, unsigned
-0x054    FP_EXIT            RW      0           [15:0] fast-path exit, e units, signed
-0x058    FP_SLOPE           RW      0xFFFF      [15:0] fast-path slope, e units, unsigned
-0x05C    FP_TIME            RW      0x00400040  [15:0] FP_MAX_ON, [31:16] FP_HOLDOFF, updates
-0x060    EST_CFG            RW      10          [4:0] EST_K (6 to 16)
-0x064    HYST               RW      0           [15:0] shed hysteresis, 1/64 A
-0x068    DWELL              RW      36000       Minimum dwell between add and shed
-0x06C    ADD_TH_A           RW      0           [15:0] ADD_TH[2], [31:16] ADD_TH[3], 1/64 A
-0x070    ADD_TH_B           RW      0           [15:0] ADD_TH[4], [31:16] ADD_TH[5]
-0x074    ADD_TH_C           RW      0           [15:0] ADD_TH[6], [31:16] ADD_TH[7]
-0x078    ADD_TH_D           RW      0           [15:0] ADD_TH[8]
-0x080    WAKE_TIMEOUT       RW      36000       Wake timeout
-0x084    WAKE_DEFAULT       RW      10800       [19:0] wake latency before the first measurement
-0x088    OFF_MIN            RW      3600        Minimum time off after the enable falls
-0x08C    STUCK_TIMEOUT      RW      36000       Ready-stuck timeout
-0x090    BAL_GAIN           RW      0           [15:0] BAL_KP, [31:16] BAL_KI
-0x094    BAL_LIM            RW      0           [14:0] trim limit, duty LSB
-0x098    SENSE_CFG          RW      0x00000026  [3:0] AVG_SHIFT, [7:4] VIN_SHIFT, [11:8] ERR_SHIFT
-0x09C    ZC_TH              RW      0           [15:0] zero-cross threshold, 1/64 A, signed
-0x0A0    OC_CFG             RW      8           [7:0] OC_COUNT, truncated periods to a fault
-0x0A4    OV_CFG             RW      0x000400C8  [9:0] OV_TH, signed error LSB, [23:16] OV_COUNT
-0x0A8    UV_CFG             RW      0x00040338  [9:0] UV_TH, signed error LSB, [23:16] UV_COUNT
-0x0AC    VINUV_CFG          RW      0x06407080  [15:0] VINUV_TH, [31:16] VINUV_HYST, Q12.4 of 5 mV
-0x0B0    HINT_CFG           RW      2           [3:0] HINT_MARGIN, periods
-0x0C0+4p CAL[p]             RW      0x08004000  [15:0] GAIN Q2.14, [27:16] OFFSET
-0x0E0+4p OC_LIMIT[p]        RW      0xFFF       [11:0] raw overcurrent limit
-=======  =================  ======  ==========  ================================================
+========  =================  ======  ==========  ================================================
+Offset    Name               Access  Reset       Fields
+========  =================  ======  ==========  ================================================
+0x000     ID                 RO      0x4D524D31  Block identifier
+0x004     CTRL               RW      0           [0] RAIL_EN, [1] AUTO, [2] SKIP_EN, [3] LL_EN,
+                                                 [4] PREFETCH_EN, [5] SLOPE_EN
+0x008     PHASE_CFG          RW      0x0000FF18  [3:0] N_CFG (1 to 8), [7:4] N_MIN (1 to 8),
+                                                 [15:8] POPULATED mask
+0x00C     PERIOD             RW      360         [9:0] P in clock counts (360 to 900)
+0x010     MIN_TIME           RW      0x0000120B  [7:0] MIN_ON, [15:8] MIN_OFF, in counts
+0x014     DUTY_LIM           RW      0x40000000  [15:0] DUTY_MIN, [31:16] DUTY_MAX, Q0.16
+0x018     VREF               RW      9600        [15:0] reference, 78.125 uV
+0x01C     SS_STEP            RW      64          [15:0] ramp step per update, Q0.16
+0x020     RLL                RW      0           [15:0] load line, 2^-10 mOhm
+0x024     BANK_MAP           RW      0           [2n-1:2n-2] bank for n switching phases
+0x028     COEF_COMMIT        CMD     0           Write [1:0] bank to commit. Read [8] PENDING
+0x030     COEF_KI            RW      0           [23:0] shadow ki, reads sign-extended
+0x034     COEF_B0            RW      0           [23:0] shadow b0
+0x038     COEF_B1            RW      0           [23:0] shadow b1
+0x03C     COEF_B2            RW      0           [23:0] shadow b2
+0x040     COEF_A1            RW      0           [23:0] shadow a1
+0x044     COEF_A2            RW      0           [23:0] shadow a2
+0x048     COEF_G             RW      0           [23:0] shadow g, DC gain of P
+0x050     FP_ENTRY           RW      0xFFFF      [15:0] fast-path entry, e units, unsigned
+0x054     FP_EXIT            RW      0           [15:0] fast-path exit, e units, signed
+0x058     FP_SLOPE           RW      0xFFFF      [15:0] fast-path slope, e units, unsigned
+0x05C     FP_TIME            RW      0x00400040  [15:0] FP_MAX_ON, [31:16] FP_HOLDOFF, updates
+0x060     EST_CFG            RW      10          [4:0] EST_K (6 to 16)
+0x064     HYST               RW      0           [15:0] shed hysteresis, 1/64 A
+0x068     DWELL              RW      36000       Minimum dwell between add and shed
+0x06C     ADD_TH_A           RW      0           [15:0] ADD_TH[2], [31:16] ADD_TH[3], 1/64 A
+0x070     ADD_TH_B           RW      0           [15:0] ADD_TH[4], [31:16] ADD_TH[5]
+0x074     ADD_TH_C           RW      0           [15:0] ADD_TH[6], [31:16] ADD_TH[7]
+0x078     ADD_TH_D           RW      0           [15:0] ADD_TH[8]
+0x080     WAKE_TIMEOUT       RW      36000       Wake timeout
+0x084     WAKE_DEFAULT       RW      10800       [19:0] wake latency before the first measurement
+0x088     OFF_MIN            RW      3600        Minimum time off after the enable falls
+0x08C     STUCK_TIMEOUT      RW      36000       Ready-stuck timeout
+0x090     BAL_GAIN           RW      0           [15:0] BAL_KP, [31:16] BAL_KI
+0x094     BAL_LIM            RW      0           [14:0] trim limit, duty LSB
+0x098     SENSE_CFG          RW      0x00000026  [3:0] AVG_SHIFT, [7:4] VIN_SHIFT, [11:8] ERR_SHIFT
+0x09C     ZC_TH              RW      0           [15:0] zero-cross threshold, 1/64 A, signed
+0x0A0     OC_CFG             RW      8           [7:0] OC_COUNT, truncated periods to a fault
+0x0A4     OV_CFG             RW      0x000400C8  [9:0] OV_TH, signed error LSB, [23:16] OV_COUNT
+0x0A8     UV_CFG             RW      0x00040338  [9:0] UV_TH, signed error LSB, [23:16] UV_COUNT
+0x0AC     VINUV_CFG          RW      0x06407080  [15:0] VINUV_TH, [31:16] VINUV_HYST, Q12.4 of 5 mV
+0x0B0     HINT_CFG           RW      2           [3:0] HINT_MARGIN, periods
+0x0C0+4p  CAL[p]             RW      0x08004000  [15:0] GAIN Q2.14, [27:16] OFFSET
+0x0E0+4p  OC_LIMIT[p]        RW      0xFFF       [11:0] raw overcurrent limit
+========  =================  ======  ==========  ================================================
 
 The time fields without a bit range use all 32 bits.
 
@@ -194,27 +194,27 @@ The time fields without a bit range use all 32 bits.
 
 The status, cause and time registers are listed below.
 
-=======  =================  ======  ==========  ================================================
-Offset   Name               Access  Reset       Fields
-=======  =================  ======  ==========  ================================================
-0x100    STATUS             RO      see text    [1:0] loop state (OFF 0, WAIT 1, SOFT_START 2,
-                                                CLOSED 3), [2] FAST, [3] FF_STALE, [4] VIN_UV,
-                                                [11:8] switching count, [15:12] target count,
-                                                [23:16] usable mask, [31:24] switching mask
-0x104    RAIL_CAUSE         W1C     0           [0] OV, [1] UV, [2] VIN_UV, [3] NO_PHASE
-0x10C    IRQ_EN             RW      0           [3:0] rail causes, [12:8] phase causes (any
-                                                phase), [16] HINT_EVENT, [17] HINT_ERROR
-0x110    IRQ_STATUS         RO      0           [3:0] rail causes, [15:8] phases with a cause,
-                                                [16] log not empty, [17] hint sticky error
-0x114    DROP_COUNT         RW      0           [15:0] dropped error samples; any write clears
-0x118    TIME_LO            RW      0           Read: low word, captures the high word.
-                                                Write: stages the low word of a load
-0x11C    TIME_HI            CMD     0           Read: [15:0] captured high word.
-                                                Write: loads {[15:0], staged low word}
-0x120+4p PHASE_CAUSE[p]     W1C     0           [0] OVERCURRENT, [1] STAGE_FAULT,
-                                                [2] READY_LOST, [3] WAKE_TIMEOUT,
-                                                [4] READY_STUCK
-=======  =================  ======  ==========  ================================================
+========  =================  ======  ==========  ================================================
+Offset    Name               Access  Reset       Fields
+========  =================  ======  ==========  ================================================
+0x100     STATUS             RO      see text    [1:0] loop state (OFF 0, WAIT 1, SOFT_START 2,
+                                                 CLOSED 3), [2] FAST, [3] FF_STALE, [4] VIN_UV,
+                                                 [11:8] switching count, [15:12] target count,
+                                                 [23:16] usable mask, [31:24] switching mask
+0x104     RAIL_CAUSE         W1C     0           [0] OV, [1] UV, [2] VIN_UV, [3] NO_PHASE
+0x10C     IRQ_EN             RW      0           [3:0] rail causes, [12:8] phase causes (any
+                                                 phase), [16] HINT_EVENT, [17] HINT_ERROR
+0x110     IRQ_STATUS         RO      0           [3:0] rail causes, [15:8] phases with a cause,
+                                                 [16] log not empty, [17] hint sticky error
+0x114     DROP_COUNT         RW      0           [15:0] dropped error samples; any write clears
+0x118     TIME_LO            RW      0           Read: low word, captures the high word.
+                                                 Write: stages the low word of a load
+0x11C     TIME_HI            CMD     0           Read: [15:0] captured high word.
+                                                 Write: loads {[15:0], staged low word}
+0x120+4p  PHASE_CAUSE[p]     W1C     0           [0] OVERCURRENT, [1] STAGE_FAULT,
+                                                 [2] READY_LOST, [3] WAKE_TIMEOUT,
+                                                 [4] READY_STUCK
+========  =================  ======  ==========  ================================================
 
 ``o_irq`` is high when a rail cause, or a phase cause of any phase, is set with
 its enable bit set, when HINT_EVENT is enabled and the log is not empty, or
@@ -227,47 +227,47 @@ and follows its sources by one cycle.
 
 The telemetry registers are read only and are listed below.
 
-=======  =================  ======  ================================================
-Offset   Name               Access  Fields
-=======  =================  ======  ================================================
-0x140+4p PHASE_STATUS[p]    RO      [2:0] state (OFF 0, WAKING 1, RAMP_IN 2, ON 3,
-                                    RAMP_OUT 4, OFF_WAIT 5), [7:4] weight,
-                                    [8] enable, [9] synchronized ready, [10] usable,
-                                    [31:12] wake latency
-0x160+4p IMON_AVG[p]        RO      [15:0] calibrated average, s16 1/64 A,
-                                    [31:16] raw average Q12.4
-0x180+4p TRIM[p]            RO      [15:0] trim, s16 Q0.16
-0x1A0    ITOTAL             RO      Total current, s20 1/64 A, sign-extended
-0x1A4    VIN_FILT           RO      [15:0] filtered Vin, Q12.4 of 5 mV
-0x1A8    FF                 RO      [23:0] feedforward, Q0.24
-0x1AC    DUTY               RO      [15:0] duty command, Q0.16
-0x1B0    COMP_U             RO      u, s24 Q2.22, sign-extended
-0x1B4    COMP_I             RO      Integrator, s24 Q2.22, sign-extended
-0x1B8    EST                RO      Load estimate, s20 1/64 A, sign-extended
-0x1BC    SHARE              RO      [23:0] sharing quotient, 1/64 A
-=======  =================  ======  ================================================
+========  =================  ======  ================================================
+Offset    Name               Access  Fields
+========  =================  ======  ================================================
+0x140+4p  PHASE_STATUS[p]    RO      [2:0] state (OFF 0, WAKING 1, RAMP_IN 2, ON 3,
+                                     RAMP_OUT 4, OFF_WAIT 5), [7:4] weight,
+                                     [8] enable, [9] synchronized ready, [10] usable,
+                                     [31:12] wake latency
+0x160+4p  IMON_AVG[p]        RO      [15:0] calibrated average, s16 1/64 A,
+                                     [31:16] raw average Q12.4
+0x180+4p  TRIM[p]            RO      [15:0] trim, s16 Q0.16
+0x1A0     ITOTAL             RO      Total current, s20 1/64 A, sign-extended
+0x1A4     VIN_FILT           RO      [15:0] filtered Vin, Q12.4 of 5 mV
+0x1A8     FF                 RO      [23:0] feedforward, Q0.24
+0x1AC     DUTY               RO      [15:0] duty command, Q0.16
+0x1B0     COMP_U             RO      u, s24 Q2.22, sign-extended
+0x1B4     COMP_I             RO      Integrator, s24 Q2.22, sign-extended
+0x1B8     EST                RO      Load estimate, s20 1/64 A, sign-extended
+0x1BC     SHARE              RO      [23:0] sharing quotient, 1/64 A
+========  =================  ======  ================================================
 
 5.4 Hints
 ---------
 
 The hint registers are listed below.
 
-=======  =================  ======  ==========  ================================================
-Offset   Name               Access  Reset       Fields
-=======  =================  ======  ==========  ================================================
-0x200    HINT_TS_LO         RW      0           Low word of the timestamp of the next push
-0x204    HINT_TS_HI         RW      0           [15:0] high word of that timestamp
-0x208    HINT_CMD           CMD     0           Write: [5:0] tag, [15:6] load in 0.25 A,
-                                                [31:16] duration in 256 ticks; pushes.
-                                                Read: [2:0] result of the last push
-0x20C    HINT_CANCEL        CMD     0           Write: [5:0] tag. Reads zero
-0x210    HINT_EVENT         RO      0           Read pops the oldest event: [31] valid,
-                                                [10:8] outcome, [5:0] tag. An empty log reads 0
-0x214    HINT_STATUS        W1C     0           [4:0] live hints (RO), [13:8] logged events
-                                                (RO), [20:16] sticky flags W1C: FULL,
-                                                TAG_LIVE, PREFETCH_OFF, TOO_FAR, NO_LOG
-0x218    HINT_DROPS         RW      0           [15:0] dropped events; any write clears
-=======  =================  ======  ==========  ================================================
+========  =================  ======  ==========  ================================================
+Offset    Name               Access  Reset       Fields
+========  =================  ======  ==========  ================================================
+0x200     HINT_TS_LO         RW      0           Low word of the timestamp of the next push
+0x204     HINT_TS_HI         RW      0           [15:0] high word of that timestamp
+0x208     HINT_CMD           CMD     0           Write: [5:0] tag, [15:6] load in 0.25 A,
+                                                 [31:16] duration in 256 ticks; pushes.
+                                                 Read: [2:0] result of the last push
+0x20C     HINT_CANCEL        CMD     0           Write: [5:0] tag. Reads zero
+0x210     HINT_EVENT         RO      0           Read pops the oldest event: [31] valid,
+                                                 [10:8] outcome, [5:0] tag. An empty log reads 0
+0x214     HINT_STATUS        W1C     0           [4:0] live hints (RO), [13:8] logged events
+                                                 (RO), [20:16] sticky flags W1C: FULL,
+                                                 TAG_LIVE, PREFETCH_OFF, TOO_FAR, NO_LOG
+0x218     HINT_DROPS         RW      0           [15:0] dropped events; any write clears
+========  =================  ======  ==========  ================================================
 
 The push results of HINT_CMD are OK 0, EXPIRED 1, FULL 2, TAG_LIVE 3,
 PREFETCH_OFF 4, TOO_FAR 5 and NO_LOG 6. The event outcomes are ACTED 1,

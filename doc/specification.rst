@@ -94,7 +94,7 @@ VREF register              u16       5/64 mV (78.125 uV), 9600 is 0.75 V
 Load-line resistance RLL   u16       2^-10 mOhm
 Droop                      u17       filtered-error LSB (2^-7 mV)
 Loop error e               s18       filtered-error LSB, positive when Vout is low
-Coefficients ki b0 b1 b2 g s24       applied with ``term(c, x, 12)``
+Coefficients ki b0..b2 g   s24       applied with ``term(c, x, 12)``
 Coefficients a1 a2         s24       applied with ``term(c, x, 22)``
 I, P, u                    s24       Q2.22
 Feedforward FF             u24       Q0.24, Vref / Vin
@@ -348,12 +348,12 @@ division at a time. Each client holds at most one pending request, and a newer
 request from the same client replaces the pending operands. When both are
 pending, the feedforward client goes first.
 
-==========  ========================================  =========================
-Client      Division                                  Requested at
-==========  ========================================  =========================
-FF          ``(VREF << 22) / vinf``, result q_rnd     every filtered Vin sample
-Sharing     ``(max(itot, 0) << 3) / N8``, result q_rnd every total-current update
-==========  ========================================  =========================
+==========  ==============================================  =============================
+Client      Division, rounded quotient                      Requested at
+==========  ==============================================  =============================
+FF          ``(VREF << 22) / vinf``                         Every filtered Vin sample
+Sharing     ``(max(itot, 0) << 3) / N8``                    Every total-current update
+==========  ==============================================  =============================
 
 N8 is the sum of the weights of the switching phases (section 8.3). A sharing
 request with N8 = 0 is not issued. A result with either flag set is

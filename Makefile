@@ -1,0 +1,48 @@
+# =============================================================================
+# Makefile : lint, test, elaboration and synthesis of Marmolada-VRM
+# =============================================================================
+
+RTL_F     := rtl/mrm.f
+SYN_SDC   := syn/mrm_top.sdc
+BUILD     := build
+SYNTH_DIR := $(BUILD)/synth
+NPROC     := $(shell nproc)
+TESTS     ?= .
+
+include tools/tools.mk
+
+.PHONY: all lint test test-verilator elab synth clean
+
+all: lint test elab
+
+# ---------------------------------------------------------------------------
+# Lint: Verilator and slang on the shipped file list
+# ---------------------------------------------------------------------------
+lint:
+	verilator --lint-only -Wall --top-module mrm_top rtl/lint_waivers.vlt -f $(RTL_F)
+	slang --top mrm_top -Weverything -f $(RTL_F)
+
+# ---------------------------------------------------------------------------
+# Tests: unit benches and top-level tests, in parallel
+# ---------------------------------------------------------------------------
+test:
+	SIM_RUN=$(SIM_RUN) BUILD_DIR=$(CURDIR)/$(BUILD)/test dv/run_tests.sh dv/tests/cases/tests.txt '$(TESTS)'
+
+test-verilator:
+	SIM_RUN=dv/vl_sim.sh BUILD_DIR=$(CURDIR)/$(BUILD)/test-vl dv/run_tests.sh dv/tests/cases/tests.txt '$(TESTS)'
+
+# ---------------------------------------------------------------------------
+# Elaboration check
+# ---------------------------------------------------------------------------
+elab:
+	$(ELAB_CMD)
+
+# ---------------------------------------------------------------------------
+# Synthesis and timing at the slow corner
+# ---------------------------------------------------------------------------
+synth:
+	mkdir -p $(SYNTH_DIR)
+	$(SYNTH_CMD) 2>&1 | tee $(SYNTH_DIR)/synth.log
+
+clean:
+	rm -rf $(BUILD)

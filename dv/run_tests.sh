@@ -1,0 +1,63 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_tests.sh : run the test list in parallel and summarize
+# =============================================================================
+# usage: dv/run_tests.sh [LIST] [NAME_PATTERN]
+# SIM selects the simulator wrapper (default: the team simulator).
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+list=${1:-$root/dv/tests/cases/tests.txt}
+pattern=${2:-.}
+known=$root/dv/tests/cases/known_issues.txt
+build=${BUILD_DIR:-$root/build/test}
+jobs=${JOBS:-$(nproc)}
+sim=${SIM_RUN:-$root/tools/sim.sh}
+
+mkdir -p "$build"
+cd "$root"
+
+# One job per list line: name top sources seed plusargs
+run_one() {
+  local name=$1 top=$2 sources=$3 seed=$4
+  shift 4
+  local log=$build/$name.log
+  local args=()
+  IFS=',' read -r -a args <<< "$sources"
+  local start=$SECONDS
+  timeout "${TEST_TIMEOUT:-900}" "$sim" "$top" "$build/$name" "$seed" "${args[@]}" "$@" > "$log" 2>&1
+  local rc=$?
+  local summary
+  summary=$(grep -E '^([A-Za-z_]+: )?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
+  local verdict=FAIL
+  if [[ $rc -eq 0 && -n $summary && $summary =~ ' 0 failed' ]]; then
+    verdict=PASS
+  fi
+  printf '%-4s %-28s %4ss  rc=%-3s %s\n' "$verdict" "$name" "$((SECONDS - start))" "$rc" "${summary:-no summary line}"
+}
+export -f run_one
+export build sim
+
+grep -vE '^\s*(#|$)' "$list" | grep -E "^\S*($pattern)" |
+  xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$build/results.txt"
+
+pass=$(grep -c '^PASS' "$build/results.txt")
+fail=0
+known_fail=0
+while read -r verdict name _; do
+  [[ $verdict == FAIL ]] || continue
+  if [[ -f $known ]] && grep -qE "^$name(\s|$)" "$known"; then
+    known_fail=$((known_fail + 1))
+    echo "known issue, not counted: $name"
+  else
+    fail=$((fail + 1))
+  fi
+done < "$build/results.txt"
+
+total=$(wc -l < "$build/results.txt")
+if [[ $total -eq 0 ]]; then
+  echo "no test matched '$pattern' in $list"
+  exit 1
+fi
+echo "$pass passed, $fail failed"
+[[ $fail -eq 0 ]]
