@@ -73,7 +73,7 @@ the behaviour at the ports is the following.
 * ADC and IMON strobes are ignored.
 * Every ``o_pwm`` is TRI and every ``o_phase_en`` is low from the first edge
   at which ``i_rst_n`` is low.
-* ``o_irq`` is low.
+* ``o_irq`` is low from the first edge at which ``i_rst_n`` is low.
 
 The registers take their reset values. The time base restarts from zero, the
 hint table and the event log are empty, every cause is clear and RAIL_EN is
@@ -152,7 +152,7 @@ Offset    Name               Access  Reset       Fields
 0x020     RLL                RW      0           [15:0] load line, 2^-10 mOhm
 0x024     BANK_MAP           RW      0           [2n-1:2n-2] bank for n switching phases
 0x028     COEF_COMMIT        CMD     0           Write [1:0] bank to commit. Read [8] PENDING
-0x030     COEF_KI            RW      0           [23:0] shadow ki, reads sign-extended
+0x030     COEF_KI            RW      0           [23:0] shadow ki
 0x034     COEF_B0            RW      0           [23:0] shadow b0
 0x038     COEF_B1            RW      0           [23:0] shadow b1
 0x03C     COEF_B2            RW      0           [23:0] shadow b2
@@ -187,7 +187,9 @@ Offset    Name               Access  Reset       Fields
 0x0E0+4p  OC_LIMIT[p]        RW      0xFFF       [11:0] raw overcurrent limit
 ========  =================  ======  ==========  ================================================
 
-The time fields without a bit range use all 32 bits.
+The time fields without a bit range use all 32 bits. The seven coefficient
+registers read back sign-extended from bit 23. Address bits [1:0] are ignored.
+A range check applies to the field after the byte strobes are merged.
 
 5.2 Status and causes
 ---------------------

@@ -591,6 +591,10 @@ no phase goes HIGH less than MIN_OFF counts after it left HIGH.
 10.1 Push and table
 -------------------
 
+The register file hands a push to the scheduler as a one-cycle request whose
+operands stay stable until the scheduler answers with its result, one or more
+cycles later. The write response of HINT_CMD waits for that answer.
+
 A hint is pushed by writing HINT_TS_LO, HINT_TS_HI and then HINT_CMD, which
 holds the tag, the load L in 0.25 A steps and the duration D in units of 256
 ticks. The push is decided in order by the checks below, and the first that

@@ -8,10 +8,16 @@ rtl/mrm_timebase.sv
 rtl/mrm_hint_sched.sv
 rtl/mrm_sense_imon.sv
 rtl/mrm_sense_volt.sv
+rtl/mrm_comp_coef.sv
+rtl/mrm_comp_fast.sv
 rtl/mrm_comp.sv
 rtl/mrm_div_srt4.sv
 rtl/mrm_div_arb.sv
+rtl/mrm_phase_est.sv
+rtl/mrm_phase_ctrl.sv
+rtl/mrm_phase_balance.sv
 rtl/mrm_phase_mgr.sv
+rtl/mrm_dpwm_chan.sv
 rtl/mrm_dpwm.sv
 rtl/mrm_protect.sv
 rtl/mrm_top.sv
