@@ -384,9 +384,12 @@ The usable set is the populated mask less every phase with a latched fault
 (``i_usable``). Rank r is the r-th usable phase by index, counting from zero.
 The switching count target N is held between N_MIN and the smaller of N_CFG
 and the usable count. In fixed mode N equals that upper limit. In automatic
-mode the estimate sets it (section 8.5). A rank that a hint holds or
-pre-activates (``i_hold``, ``i_prearm``) is always wanted, so N is at least
-one more than the highest such rank, within the usable count.
+mode the estimate sets it (section 8.5). A rank that a hint pre-activates
+(``i_prearm``) is wanted, so N is at least one more than the highest such
+rank, within the usable count. A rank that a hint holds (``i_hold``) is never
+shed, but a hold alone adds no phase. In fixed mode N returns to its limit as
+soon as the pre-activation ends, and in automatic mode it then falls one phase
+at a time under the rules of section 8.5.
 
 8.2 Phase states
 ----------------
@@ -415,14 +418,18 @@ OFF_WAIT     Enable low. Goes to OFF once synchronized ready has been seen low a
 ===========  =================================================================================
 
 A rank that stops being wanted in WAKING drops its enable and goes to
-OFF_WAIT. A phase that becomes unusable, or every phase when the rail stops,
+OFF_WAIT, and one that stops being wanted in RAMP_IN goes to RAMP_OUT from its
+present weight. A RAMP_OUT phase wanted again at weight 8 goes straight to ON.
+The measured wake latency counts from the first cycle with the enable high to
+the first cycle with synchronized ready high, so it includes the synchronizer,
+and it saturates at 20 bits. A phase that becomes unusable, or every phase when the rail stops,
 drops its enable at once and goes to OFF_WAIT, except that a phase held LOW by
 the overvoltage response (``i_force_low``) keeps its enable until that ends.
 Synchronized ready that falls while a phase is switching reports ready lost.
 The wake latency of a phase is the reset value WAKE_DEFAULT until its first
 measurement. Each report is a one-cycle pulse to protection.
 
-``o_phases_ready`` is high when every wanted rank is ON.
+``o_phases_ready`` is high when N is not zero and every wanted rank is ON.
 ``o_rank_on_full[r]`` is high when the phase of rank r is ON.
 
 8.3 Counts and banks
@@ -431,8 +438,8 @@ measurement. Each report is a one-cycle pulse to protection.
 ``o_n_switching`` is the number of switching phases, and ``o_n8`` the sum of
 their weights. The bank for a count n is the two-bit field n - 1 of BANK_MAP,
 and count 0 uses the field of count 1. ``o_bank_change`` pulses for one cycle
-whenever the switching count changes, and ``o_bank`` gives the bank for the
-new count in that cycle.
+whenever the switching count or the bank that BANK_MAP gives for it changes,
+and ``o_bank`` gives the new bank in that cycle.
 
 8.4 Load estimate
 -----------------
@@ -455,8 +462,8 @@ when that is more than the present count, several phases at a time. It falls
 by one, shedding the highest rank, when all of the following hold.
 
 * est < ADD_TH[N] - HYST, signed.
-* DWELL ticks have passed since the last add or shed.
-* No hint holds rank N - 1.
+* DWELL ticks have passed since the last change of N, whatever its cause.
+* No hint holds rank N - 1 or a higher rank.
 * The fast path is not active and has not been active in the last DWELL ticks.
 
 8.6 Current balance
@@ -467,7 +474,7 @@ with the quotient S and the averages in that cycle. A phase integrates when it
 is ON, the fast path is not active, and it was not truncated by overcurrent
 since the previous balance update.
 
-``err = S - avg``, s21
+``err = sat(S - avg, 21)``
 
 ``tacc = sat(tacc + ((BAL_KI * err) >>> 10), 24)`` for integrating phases
 
