@@ -252,6 +252,14 @@ CLOSED       Never, except to OFF
 any          The rail stops, to OFF in the next cycle
 ===========  ==========================================================================
 
+FF is valid for soft start when an ``i_ff_valid`` has come since the last
+rising edge of ``i_ff_stale`` and ``i_ff_stale`` is low, and a rise of
+``i_ff_stale`` in the same cycle as ``i_ff_valid`` leaves FF not valid. The
+change of state, ``o_ss_skip`` and the new values of I, P and the histories
+appear in the cycle of ``o_duty_valid``. When the rail stops during an update,
+that update completes with the state it started from and writes nothing back,
+and OFF clears the state once no update is in flight.
+
 In WAIT every update gives D = 0. In SOFT_START each update adds SS_STEP to
 the ramp r, limited to 65536, and gives
 
@@ -261,8 +269,9 @@ The loop closes with I, P and both histories at zero and the clamp flags
 clear, so the first closed update starts from u = 0 and D = FF.
 
 During SOFT_START the DPWM uses diode emulation whatever SKIP_EN says, and
-``o_ss_skip`` is set at each update whose raw error sample is zero or more
-(Vout at or above Vref). While it is set the DPWM skips every pulse. This
+``o_ss_skip`` is set at each SOFT_START update whose raw error sample is zero
+or more (Vout at or above Vref). The update that closes the loop, and every
+update in another state, clears it. While it is set the DPWM skips every pulse. This
 keeps a pre-charged output from being sunk through the low-side switches, and
 keeps a lightly loaded output from overcharging under open-loop duty.
 
@@ -288,7 +297,15 @@ FP_ENTRY and FP_SLOPE are unsigned, FP_EXIT is signed, all in e units.
 the ADC strobe of the sample that trips it, which puts every ready phase HIGH
 through the DPWM (section 9.6).
 
-5.7 Coefficient banks
+5.7 Precision
+-------------
+
+The compensator output is the duty command D. Over any run of 100,000 updates
+in which nothing saturates, D stays within 2 LSB (2^-15 of the period) of a
+double-precision twin of the law that computes D = FF x (1 + u) without
+rounding or saturation.
+
+5.8 Coefficient banks
 ---------------------
 
 Four banks each hold ki, b0, b1, b2, a1, a2 and g, where g is the DC gain of
@@ -309,6 +326,11 @@ while the error is steady.
 ``Pdc = sat(term(g, e[n], 12), 24)``
 
 ``P[n] = P[n-1] = Pdc``, ``e[n-1] = e[n]``, ``I[n] = sat(u[n] - Pdc, 24)``
+
+Every bank change request re-initializes while CLOSED, even to the bank that
+is already active. Requests still pending when the loop leaves CLOSED apply at
+once without re-initialization. A commit while one is pending is ignored, and
+the register file refuses it.
 
 Update n + 1 then runs the law with the new coefficients. With a steady e it
 gives P = Pdc and u = u[n]. A bank change and a commit that meet at one
