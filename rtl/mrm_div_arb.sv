@@ -6,20 +6,228 @@ module mrm_div_arb
   import mrm_pkg::*;
   import mrm_reg_pkg::*;
 (
-    input  logic          i_clk,
-    input  logic          i_rst_n,
-    input  cfg_t          i_cfg,
-    input  logic          i_vinf_valid,
-    input  vinf_t         i_vinf,
-    input  logic          i_vin_uv,
-    input  logic          i_itot_valid,
-    input  itot_t         i_itot,
-    input  logic [N8_W-1:0] i_n8,
-    output logic          o_ff_valid,
-    output ff_t           o_ff,
-    output logic          o_ff_stale,
-    output logic          o_share_valid,
-    output share_t        o_share
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  cfg_t              i_cfg,
+    input  logic              i_vinf_valid,
+    input  vinf_t             i_vinf,
+    input  logic              i_vin_uv,
+    input  logic              i_itot_valid,
+    input  itot_t             i_itot,
+    input  logic   [N8_W-1:0] i_n8,
+    output logic              o_ff_valid,
+    output ff_t               o_ff,
+    output logic              o_ff_stale,
+    output logic              o_share_valid,
+    output share_t            o_share
 );
+
+  // ---------------------------------------------------------------------------
+  // Operand formats
+  // ---------------------------------------------------------------------------
+  localparam int IPOS_W = ITOT_W - 1;
+  localparam int SHARE_SHIFT = $clog2(WEIGHT_FULL);
+
+  typedef logic [DIV_DVD_W-1:0] dvd_t;
+  typedef logic [DIV_DVS_W-1:0] dvs_t;
+
+  // Only VREF is read from the configuration
+  logic cfg_unused;
+  assign cfg_unused = ^i_cfg;
+
+  // ---------------------------------------------------------------------------
+  // Pending requests
+  // ---------------------------------------------------------------------------
+  logic               ff_pend_r;
+  vinf_t              ff_vinf_r;
+  u16_t               ff_vref_r;
+  logic               share_pend_r;
+  logic  [IPOS_W-1:0] share_itot_r;
+  logic  [  N8_W-1:0] share_n8_r;
+
+  logic               div_busy;
+  logic               div_done;
+  logic               ff_ready;
+  logic               issue_ff;
+  logic               issue_share;
+
+  // A pending FF request is dropped, not deferred, while Vin is low
+  assign ff_ready    = ff_pend_r && !i_vin_uv;
+  assign issue_ff    = ff_ready && !div_busy;
+  assign issue_share = share_pend_r && !ff_ready && !div_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ff_pend_r    <= 1'b0;
+      share_pend_r <= 1'b0;
+    end else begin
+      if (i_vin_uv) begin
+        ff_pend_r <= 1'b0;
+      end else if (i_vinf_valid) begin
+        ff_pend_r <= 1'b1;
+      end else if (issue_ff) begin
+        ff_pend_r <= 1'b0;
+      end
+
+      if (i_itot_valid && (i_n8 != '0)) begin
+        share_pend_r <= 1'b1;
+      end else if (issue_share) begin
+        share_pend_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_vinf_valid && !i_vin_uv) begin
+      ff_vinf_r <= i_vinf;
+      ff_vref_r <= i_cfg.vref;
+    end
+    if (i_itot_valid && (i_n8 != '0)) begin
+      share_itot_r <= i_itot[ITOT_W-1] ? '0 : i_itot[IPOS_W-1:0];
+      share_n8_r   <= i_n8;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Divider
+  // ---------------------------------------------------------------------------
+  dvd_t               div_dividend;
+  dvs_t               div_divisor;
+  logic [DIV_Q_W-1:0] div_quot;
+  logic [DIV_Q_W-1:0] div_quot_rnd;
+  dvs_t               div_rem;
+  logic               div_zero;
+  logic               div_overflow;
+
+  assign div_dividend = issue_ff ? dvd_t'({ff_vref_r, FF_DVD_SHIFT'(0)}) :
+                                   dvd_t'({share_itot_r, SHARE_SHIFT'(0)});
+  assign div_divisor = issue_ff ? dvs_t'(ff_vinf_r) : dvs_t'(share_n8_r);
+
+  mrm_div_srt4 #(
+      .DVD_W(DIV_DVD_W),
+      .DVS_W(DIV_DVS_W),
+      .Q_W  (DIV_Q_W)
+  ) u_srt4 (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_start   (issue_ff || issue_share),
+      .i_dividend(div_dividend),
+      .i_divisor (div_divisor),
+      .o_busy    (div_busy),
+      .o_done    (div_done),
+      .o_quot    (div_quot),
+      .o_rem     (div_rem),
+      .o_quot_rnd(div_quot_rnd),
+      .o_div_zero(div_zero),
+      .o_overflow(div_overflow)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Division in flight
+  // ---------------------------------------------------------------------------
+  logic run_ff_r;
+  logic uv_seen_r;
+  logic result_ok;
+  logic accept_ff;
+  logic accept_share;
+
+  // The done cycle counts as part of the division for the Vin check
+  assign result_ok    = div_done && !div_zero && !div_overflow;
+  assign accept_ff    = result_ok && run_ff_r && !uv_seen_r && !i_vin_uv;
+  assign accept_share = result_ok && !run_ff_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_ff_r  <= 1'b0;
+      uv_seen_r <= 1'b0;
+    end else begin
+      if (issue_ff) begin
+        run_ff_r  <= 1'b1;
+        uv_seen_r <= 1'b0;
+      end else begin
+        if (issue_share) begin
+          run_ff_r <= 1'b0;
+        end
+        uv_seen_r <= uv_seen_r || i_vin_uv;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Results
+  // ---------------------------------------------------------------------------
+  logic   ff_valid_r;
+  ff_t    ff_r;
+  logic   ff_stale_r;
+  logic   share_valid_r;
+  share_t share_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ff_valid_r    <= 1'b0;
+      ff_r          <= '0;
+      ff_stale_r    <= 1'b1;
+      share_valid_r <= 1'b0;
+      share_r       <= '0;
+    end else begin
+      ff_valid_r    <= accept_ff;
+      share_valid_r <= accept_share;
+      if (accept_ff) begin
+        ff_r <= ff_t'(div_quot_rnd);
+      end
+      if (accept_share) begin
+        share_r <= share_t'(div_quot_rnd);
+      end
+      if (i_vin_uv) begin
+        ff_stale_r <= 1'b1;
+      end else if (accept_ff) begin
+        ff_stale_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_ff_valid    = ff_valid_r;
+  assign o_ff          = ff_r;
+  assign o_ff_stale    = ff_stale_r;
+  assign o_share_valid = share_valid_r;
+  assign o_share       = share_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_no_start_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !((issue_ff || issue_share) && div_busy));
+  a_one_client :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue_ff && issue_share));
+  a_ff_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_share |-> !ff_pend_r || i_vin_uv);
+  a_no_ff_in_uv :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_ff |-> !i_vin_uv);
+  a_share_divisor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_share |-> (share_n8_r != '0));
+  a_stale_after_uv :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_vin_uv |=> o_ff_stale && !o_ff_valid);
+  a_valid_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ff_valid |-> !o_ff_stale);
+  a_one_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ff_valid && o_share_valid));
+  dvs_t divisor_r;
+
+  always_ff @(posedge i_clk) begin
+    if (issue_ff || issue_share) begin
+      divisor_r <= div_divisor;
+    end
+  end
+
+  a_result_form :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      result_ok |-> (div_rem < divisor_r) &&
+      (div_quot_rnd == div_quot + DIV_Q_W'({div_rem, 1'b0} >= {1'b0, divisor_r})));
+  a_share_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      div_done && !run_ff_r |-> !div_zero && !div_overflow);
+`endif
 
 endmodule
