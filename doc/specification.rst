@@ -359,8 +359,11 @@ indexed by a few leading bits of the carry-save remainder and of the
 normalized divisor, and the iteration count is fixed by Q_W. The final
 remainder is assimilated once, and a negative remainder is corrected by
 adding d and subtracting one from q. The result is presented with a one-cycle
-``o_done`` a fixed number of cycles after ``i_start``, and ``o_busy`` is high
-from the start to the done. A start while busy is ignored.
+``o_done`` ceil((Q_W + 2) / 2) + 4 cycles after ``i_start`` (17 cycles for the
+block's divider, 10 for the 10-bit test build). ``o_busy`` is high from the
+cycle after the start to the cycle before the done, so a new start can be
+taken in the done cycle, and a start while busy is ignored. A zero divisor
+sets only the divide-by-zero flag.
 
 6.2 Clients
 -----------
@@ -378,15 +381,17 @@ Sharing     ``(max(itot, 0) << 3) / N8``                    Every total-current 
 ==========  ==============================================  =============================
 
 N8 is the sum of the weights of the switching phases (section 8.3). A sharing
-request with N8 = 0 is not issued. A result with either flag set is
-discarded.
+request with N8 = 0 is ignored and leaves an older pending request in place.
+VREF is taken with each FF request. A result with either flag set is
+discarded. ``o_ff_valid`` and ``o_share_valid`` strobe one cycle after the
+divider's done.
 
 6.3 Vin undervoltage
 --------------------
 
 While ``i_vin_uv`` is high no FF request is issued, and a pending one is
-dropped. An FF division during which ``i_vin_uv`` was high in any cycle is
-discarded. FF keeps its last good value. ``o_ff_stale`` is high from reset,
+dropped. An FF division during which ``i_vin_uv`` was high in any cycle from its issue
+to its done is discarded. FF keeps its last good value. ``o_ff_stale`` is high from reset,
 rises in the cycle after ``i_vin_uv`` rises, and falls when an FF result is
 accepted. An accepted result strobes ``o_ff_valid`` with the new FF.
 
