@@ -6,41 +6,300 @@ module mrm_protect
   import mrm_pkg::*;
   import mrm_reg_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  cfg_t                     i_cfg,
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  cfg_t                   i_cfg,
     // Raw IMON for overcurrent
-    input  logic [NPH-1:0]           i_imon_valid,
-    input  imon_t [NPH-1:0]          i_imon_data,
+    input  logic         [NPH-1:0] i_imon_valid,
+    input  imon_t        [NPH-1:0] i_imon_data,
     // Voltages
-    input  logic                     i_err_valid,
-    input  verr_t                    i_err_raw,
-    input  logic                     i_vinf_valid,
-    input  vinf_t                    i_vinf,
+    input  logic                   i_err_valid,
+    input  verr_t                  i_err_raw,
+    input  logic                   i_vinf_valid,
+    input  vinf_t                  i_vinf,
     // Power stages and phase manager
-    input  logic [NPH-1:0]           i_ready_sync,
-    input  logic [NPH-1:0]           i_fault_sync,
-    input  logic [NPH-1:0]           i_phase_en,
-    input  loop_state_e              i_loop_state,
-    input  logic [NPH-1:0]           i_period_start,
-    input  logic [NPH-1:0]           i_truncated,
-    input  logic [NPH-1:0]           i_evt_wake_timeout,
-    input  logic [NPH-1:0]           i_evt_ready_stuck,
-    input  logic [NPH-1:0]           i_evt_ready_lost,
+    input  logic         [NPH-1:0] i_ready_sync,
+    input  logic         [NPH-1:0] i_fault_sync,
+    input  logic         [NPH-1:0] i_phase_en,
+    input  loop_state_e            i_loop_state,
+    input  logic         [NPH-1:0] i_period_start,
+    input  logic         [NPH-1:0] i_truncated,
+    input  logic         [NPH-1:0] i_evt_wake_timeout,
+    input  logic         [NPH-1:0] i_evt_ready_stuck,
+    input  logic         [NPH-1:0] i_evt_ready_lost,
     // Register file
-    input  rail_cause_t              i_rail_cause_clr,
-    input  phase_cause_t [NPH-1:0]   i_phase_cause_clr,
-    output rail_cause_t              o_rail_cause,
-    output phase_cause_t [NPH-1:0]   o_phase_cause,
-    output logic                     o_rail_trip,
+    input  rail_cause_t            i_rail_cause_clr,
+    input  phase_cause_t [NPH-1:0] i_phase_cause_clr,
+    output rail_cause_t            o_rail_cause,
+    output phase_cause_t [NPH-1:0] o_phase_cause,
+    output logic                   o_rail_trip,
     // Responses
-    output logic [NPH-1:0]           o_truncate,
-    output logic [NPH-1:0]           o_oc_hold,
-    output logic [NPH-1:0]           o_drive_ok,
-    output logic [NPH-1:0]           o_force_low,
-    output logic [NPH-1:0]           o_usable,
-    output logic                     o_rail_run,
-    output logic                     o_vin_uv
+    output logic         [NPH-1:0] o_truncate,
+    output logic         [NPH-1:0] o_oc_hold,
+    output logic         [NPH-1:0] o_drive_ok,
+    output logic         [NPH-1:0] o_force_low,
+    output logic         [NPH-1:0] o_usable,
+    output logic                   o_rail_run,
+    output logic                   o_vin_uv
 );
+
+  localparam int COUNT_W = 8;
+  localparam int VINUV_W = VINF_W + 1;
+
+  typedef logic [COUNT_W-1:0] count_t;
+
+  // Each unit takes the whole configuration
+  logic cfg_unused;
+  assign cfg_unused = ^i_cfg;
+
+  // ---------------------------------------------------------------------------
+  // Overcurrent compare
+  // ---------------------------------------------------------------------------
+  logic [NPH-1:0] oc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      oc_r <= '0;
+    end else begin
+      for (int p = 0; p < NPH; p++) begin
+        if (i_imon_valid[p]) begin
+          oc_r[p] <= i_imon_data[p] >= i_cfg.oc_limit[p];
+        end
+      end
+    end
+  end
+
+  assign o_truncate = oc_r;
+  assign o_oc_hold  = oc_r;
+
+  // ---------------------------------------------------------------------------
+  // Consecutive truncated periods
+  // ---------------------------------------------------------------------------
+  count_t [NPH-1:0] trunc_count_r;
+  count_t [NPH-1:0] trunc_count_nxt;
+  logic   [NPH-1:0] trunc_seen_r;
+  logic   [NPH-1:0] trunc_seen_nxt;
+  logic   [NPH-1:0] oc_trip;
+
+  // A truncation reported in the cycle of a period start is counted for the
+  // period that starts, so that a period skipped at its start counts once. The
+  // count restarts after a trip so that a cleared cause does not latch again.
+  always_comb begin
+    for (int p = 0; p < NPH; p++) begin
+      trunc_count_nxt[p] = (i_period_start[p] && !trunc_seen_r[p]) ? '0 : trunc_count_r[p];
+      trunc_seen_nxt[p]  = trunc_seen_r[p] && !i_period_start[p];
+      oc_trip[p]         = 1'b0;
+
+      if (i_truncated[p] && !trunc_seen_nxt[p]) begin
+        trunc_seen_nxt[p] = 1'b1;
+        if (trunc_count_nxt[p] != '1) begin
+          trunc_count_nxt[p] = trunc_count_nxt[p] + 1'b1;
+        end
+        if ((i_cfg.oc_count != '0) && (trunc_count_nxt[p] >= i_cfg.oc_count)) begin
+          oc_trip[p]         = 1'b1;
+          trunc_count_nxt[p] = '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trunc_count_r <= '0;
+      trunc_seen_r  <= '0;
+    end else begin
+      trunc_count_r <= trunc_count_nxt;
+      trunc_seen_r  <= trunc_seen_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phase causes
+  // ---------------------------------------------------------------------------
+  phase_cause_t [NPH-1:0] phase_cause_r;
+  phase_cause_t [NPH-1:0] phase_set;
+  logic         [NPH-1:0] phase_fault;
+
+  always_comb begin
+    for (int p = 0; p < NPH; p++) begin
+      phase_set[p].overcurrent  = oc_trip[p];
+      phase_set[p].stage_fault  = i_fault_sync[p] && i_cfg.populated[p];
+      phase_set[p].ready_lost   = i_evt_ready_lost[p];
+      phase_set[p].wake_timeout = i_evt_wake_timeout[p];
+      phase_set[p].ready_stuck  = i_evt_ready_stuck[p];
+      phase_fault[p]            = |phase_cause_r[p];
+    end
+  end
+
+  // Set wins over a clear in the same cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_cause_r <= '0;
+    end else begin
+      phase_cause_r <= (phase_cause_r & ~i_phase_cause_clr) | phase_set;
+    end
+  end
+
+  assign o_phase_cause = phase_cause_r;
+  assign o_usable      = i_cfg.populated & ~phase_fault;
+
+  // ---------------------------------------------------------------------------
+  // Output voltage limits
+  // ---------------------------------------------------------------------------
+  count_t ov_count_r;
+  count_t ov_count_nxt;
+  count_t uv_count_r;
+  count_t uv_count_nxt;
+  count_t ov_need;
+  count_t uv_need;
+  logic   ov_above_r;
+  logic   err_above;
+  logic   err_below;
+
+  assign err_above = $signed(i_err_raw) > $signed(i_cfg.ov_th);
+  assign err_below = $signed(i_err_raw) < $signed(i_cfg.uv_th);
+  assign ov_need   = (i_cfg.ov_count == '0) ? count_t'(1) : i_cfg.ov_count;
+  assign uv_need   = (i_cfg.uv_count == '0) ? count_t'(1) : i_cfg.uv_count;
+
+  // Undervoltage runs count only while the loop is closed
+  always_comb begin
+    ov_count_nxt = ov_count_r;
+    uv_count_nxt = uv_count_r;
+
+    if (i_err_valid) begin
+      if (!err_above) begin
+        ov_count_nxt = '0;
+      end else if (ov_count_r != '1) begin
+        ov_count_nxt = ov_count_r + 1'b1;
+      end
+      if (!err_below) begin
+        uv_count_nxt = '0;
+      end else if (uv_count_r != '1) begin
+        uv_count_nxt = uv_count_r + 1'b1;
+      end
+    end
+
+    if (i_loop_state != LOOP_CLOSED) begin
+      uv_count_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ov_count_r <= '0;
+      uv_count_r <= '0;
+      ov_above_r <= 1'b0;
+    end else begin
+      ov_count_r <= ov_count_nxt;
+      uv_count_r <= uv_count_nxt;
+      if (i_err_valid) begin
+        ov_above_r <= err_above;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Vin undervoltage flag
+  // ---------------------------------------------------------------------------
+  logic               vin_uv_r;
+  logic [VINUV_W-1:0] vin_release;
+
+  assign vin_release = {1'b0, i_cfg.vinuv_th} + {1'b0, i_cfg.vinuv_hyst};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vin_uv_r <= 1'b1;
+    end else if (i_vinf_valid) begin
+      if (i_vinf < i_cfg.vinuv_th) begin
+        vin_uv_r <= 1'b1;
+      end else if ({1'b0, i_vinf} >= vin_release) begin
+        vin_uv_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_vin_uv = vin_uv_r;
+
+  // ---------------------------------------------------------------------------
+  // Rail causes
+  // ---------------------------------------------------------------------------
+  rail_cause_t rail_cause_r;
+  rail_cause_t rail_cond;
+  rail_cause_t rail_set;
+  logic        rail_trip_r;
+
+  always_comb begin
+    rail_cond.ov       = ov_count_nxt >= ov_need;
+    rail_cond.uv       = uv_count_nxt >= uv_need;
+    rail_cond.vin_uv   = vin_uv_r;
+    rail_cond.no_phase = o_usable == '0;
+    rail_set           = i_cfg.rail_en ? rail_cond : '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rail_cause_r <= '0;
+      rail_trip_r  <= 1'b0;
+    end else begin
+      rail_cause_r <= (rail_cause_r & ~i_rail_cause_clr) | rail_set;
+      rail_trip_r  <= (rail_set & ~rail_cause_r) != '0;
+    end
+  end
+
+  assign o_rail_cause = rail_cause_r;
+  assign o_rail_trip = rail_trip_r;
+  assign o_rail_run = i_cfg.rail_en && (rail_cause_r == '0);
+
+  // ---------------------------------------------------------------------------
+  // Drive permissions
+  // ---------------------------------------------------------------------------
+  // Ready is used straight from the synchronizer so that a phase leaves TRI
+  // only after ready was high in the cycle before.
+  assign o_drive_ok = {NPH{o_rail_run}} & i_phase_en & i_ready_sync & ~phase_fault;
+  assign o_force_low = {NPH{rail_cause_r.ov && ov_above_r}} & i_phase_en & i_ready_sync &
+      ~phase_fault;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_drive_needs_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_drive_ok != '0) |-> o_rail_run);
+
+  a_drive_no_fault :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_drive_ok & phase_fault) == '0);
+
+  a_run_no_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rail_run |-> (o_rail_cause == '0));
+
+  a_trip_has_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rail_trip |-> (o_rail_cause != '0));
+
+  a_latch_needs_rail_en :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_cfg.rail_en |=> ((o_rail_cause & ~$past(
+      o_rail_cause
+  )) == '0));
+
+  a_force_low_needs_ov :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_force_low != '0) |-> o_rail_cause.ov);
+
+  a_force_low_no_drive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_force_low & o_drive_ok) == '0);
+
+  for (genvar p = 0; p < NPH; p++) begin : g_phase_check
+    a_oc_after_strobe :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_imon_valid[p] |=> (o_truncate[p] == ($past(
+        i_imon_data[p]
+    ) >= $past(
+        i_cfg.oc_limit[p]
+    ))));
+
+    a_oc_count_zero :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_cfg.oc_count == '0) |-> !oc_trip[p]);
+  end
+`endif
 
 endmodule
