@@ -137,8 +137,10 @@ raw strobe updates its raw average. With k = AVG_SHIFT,
 ``racc = racc + (((code << 8) - racc) >>> k)``, ``raw_avg = racc >>> 4``
 
 where acc is s24, racc is a 20-bit accumulator (Q12.8) and both reset to zero.
-The zero-cross output ``o_zc[p]`` is a one-cycle pulse with each calibrated
-sample of phase p that is below ZC_TH (signed compare).
+The zero-cross output ``o_zc[p]`` is a one-cycle pulse, in the cycle of
+``o_cal_valid``, with each calibrated sample of phase p that is below ZC_TH
+(signed compare). The averages and the total hold their values between
+updates.
 
 4.3 Total current
 -----------------
@@ -700,7 +702,9 @@ the strobe at the port.
 
 Protection counts, per phase, consecutive periods that were truncated or
 skipped for overcurrent (``i_truncated``). A period start after a period
-without truncation clears the count. When the count reaches OC_COUNT the phase
+without truncation clears the count. A truncation reported in the cycle of a
+period start counts for the period that starts, only the first truncation of a
+period counts, and the count restarts at zero when the fault latches. When the count reaches OC_COUNT the phase
 latches an overcurrent fault. An OC_COUNT of zero never latches.
 
 11.2 Faults
@@ -725,6 +729,11 @@ VIN_UV             Vin undervoltage flag high                                   
 NO_PHASE           Usable set empty                                              Rail
 =================  ============================================================  ===========
 
+Every cause latches in the cycle after its event. A run of OV or UV samples
+that has reached its count latches as soon as RAIL_EN is set, and a sample
+outside CLOSED restarts the UV run. ``o_rail_trip`` pulses when a rail cause
+goes from clear to set.
+
 The Vin undervoltage flag (``o_vin_uv``) is high from reset, rises at a
 filtered Vin sample below VINUV_TH and falls at one of VINUV_TH + VINUV_HYST or
 more. An OV_COUNT or UV_COUNT of zero acts as one.
@@ -739,7 +748,8 @@ output is combinational from synchronized ready, so that no phase leaves TRI
 unless ready was high in the cycle before.
 
 While OV is latched and the latest error sample is above OV_TH, every phase
-that is enabled and ready is held LOW (``o_force_low``). When a sample at or
+that is enabled and ready and has no phase fault is held LOW
+(``o_force_low``). When a sample at or
 below OV_TH arrives the hold ends and the phases go TRI with their enables low.
 
 A write of one to a cause clears it. A cause that is set by hardware in the
