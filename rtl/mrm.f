@@ -5,6 +5,7 @@ rtl/mrm_rst_sync.sv
 rtl/mrm_axil_slave.sv
 rtl/mrm_regfile.sv
 rtl/mrm_timebase.sv
+rtl/mrm_hint_queue.sv
 rtl/mrm_hint_sched.sv
 rtl/mrm_sense_imon.sv
 rtl/mrm_sense_volt.sv
