@@ -25,8 +25,16 @@ run_one() {
   local args=()
   IFS=',' read -r -a args <<< "$sources"
   local start=$SECONDS
-  timeout "${TEST_TIMEOUT:-900}" "$sim" "$top" "$build/$name" "$seed" "${args[@]}" "$@" > "$log" 2>&1
-  local rc=$?
+  local rc
+  if [[ $top == c-program ]]; then
+    mkdir -p "$build/$name"
+    gcc -O2 -std=c99 -Wall -Wextra -o "$build/$name/program" "${args[@]}" -lm > "$log" 2>&1 &&
+      timeout "${TEST_TIMEOUT:-900}" "$build/$name/program" "$seed" "$@" >> "$log" 2>&1
+    rc=$?
+  else
+    timeout "${TEST_TIMEOUT:-900}" "$sim" "$top" "$build/$name" "$seed" "${args[@]}" "$@" > "$log" 2>&1
+    rc=$?
+  fi
   local summary
   summary=$(grep -E '^([A-Za-z_]+: )?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
   local verdict=FAIL

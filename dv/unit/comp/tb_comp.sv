@@ -1,0 +1,765 @@
+// =============================================================================
+// tb_comp.sv : compensator unit bench against the C reference model
+// =============================================================================
+
+module tb_comp;
+  import mrm_pkg::*;
+  import mrm_reg_pkg::*;
+  import mrm_dpi_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Run length and limits
+  // ---------------------------------------------------------------------------
+  localparam int RANDOM_UPDATES = 20000;
+  localparam int TWIN_UPDATES = 100000;
+  localparam int DUTY_LATENCY = 18;
+  localparam int FAST_LATENCY = 5;
+  localparam int SETTLE = DUTY_LATENCY + 1;
+  localparam int TWIN_TOL = 2;
+  localparam int MAX_REPORTS = 40;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and the unit
+  // ---------------------------------------------------------------------------
+  logic               clk = 1'b0;
+  logic               rst_n;
+  cfg_t               cfg;
+  logic               err_valid;
+  verr_t              err_raw;
+  verrf_t             err_filt;
+  logic               itot_valid;
+  itot_t              itot;
+  logic               ff_valid;
+  ff_t                ff;
+  logic               ff_stale;
+  logic               rail_run;
+  logic               phases_ready;
+  bank_t              bank;
+  logic               bank_change;
+  logic               coef_commit;
+  bank_t              coef_commit_bank;
+  logic               drop_clr;
+  logic               duty_valid;
+  duty_t              duty;
+  loop_state_e        loop_state;
+  logic               fast;
+  logic               ss_skip;
+  logic               e_valid;
+  err_t               e_value;
+  droop_t             droop;
+  ufix_t              u_value;
+  ufix_t              integ;
+  logic        [15:0] drop_count;
+  logic               coef_pending;
+
+  always #5 clk = ~clk;
+
+  mrm_comp u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_cfg             (cfg),
+      .i_err_valid       (err_valid),
+      .i_err_raw         (err_raw),
+      .i_err_filt        (err_filt),
+      .i_itot_valid      (itot_valid),
+      .i_itot            (itot),
+      .i_ff_valid        (ff_valid),
+      .i_ff              (ff),
+      .i_ff_stale        (ff_stale),
+      .i_rail_run        (rail_run),
+      .i_phases_ready    (phases_ready),
+      .i_bank            (bank),
+      .i_bank_change     (bank_change),
+      .i_coef_commit     (coef_commit),
+      .i_coef_commit_bank(coef_commit_bank),
+      .i_drop_clr        (drop_clr),
+      .o_duty_valid      (duty_valid),
+      .o_duty            (duty),
+      .o_loop_state      (loop_state),
+      .o_fast            (fast),
+      .o_ss_skip         (ss_skip),
+      .o_e_valid         (e_valid),
+      .o_e               (e_value),
+      .o_droop           (droop),
+      .o_u               (u_value),
+      .o_integ           (integ),
+      .o_drop_count      (drop_count),
+      .o_coef_pending    (coef_pending)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint cycle;
+    longint duty;
+    longint e;
+    longint droop;
+    longint u;
+    longint i_law;
+    longint i_after;
+    longint fast;
+    longint ss_skip;
+    longint pending;
+    int     state_before;
+    int     state_after;
+    bit     fast_rise;
+    bit     droop_checked;
+    bit     disturbed;
+  } update_t;
+
+  update_t       duty_queue      [$];
+  update_t       e_queue         [$];
+  update_t       settle_queue    [$];
+
+  longint        cycle;
+  longint        passed;
+  longint        failed;
+  int            reports;
+  longint        drop_base;
+  longint        drop_history    [4];
+  longint        last_accept;
+  longint        last_sample;
+  longint        last_itot;
+  longint        last_rail_stop;
+  longint        last_commit;
+  longint        last_cfg_change;
+  longint        shadow_hold;
+  longint        pending_clear;
+  longint        quiet_until;
+  int            state_before;
+  int            pending_state;
+  bit            outstanding;
+  bit            twin_phase;
+  real           twin_max;
+  longint        twin_umax;
+  bit            trace;
+  longint        seen_reinit;
+  longint        seen_fast;
+  longint        seen_close;
+  longint        seen_stop;
+  longint        seen_sat;
+  longint        seen_state      [4];
+  bit      [2:0] request_mask;
+  longint        twin_over;
+  longint        twin_count;
+
+  function automatic void check(string what, longint seen, longint expected);
+    if (seen == expected) begin
+      passed++;
+    end else begin
+      failed++;
+      if (reports < MAX_REPORTS) begin
+        reports++;
+        $display("FAIL cycle %0d %s: expected %0d, seen %0d", cycle, what, expected, seen);
+      end
+    end
+  endfunction
+
+  function automatic void check_true(string what, bit ok);
+    check(what, longint'(ok), 1);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stimulus helpers
+  // ---------------------------------------------------------------------------
+  function automatic int range(int lo, int hi);
+    return lo + int'($urandom_range(hi - lo));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  task automatic idle_inputs();
+    err_valid   = 1'b0;
+    itot_valid  = 1'b0;
+    ff_valid    = 1'b0;
+    bank_change = 1'b0;
+    coef_commit = 1'b0;
+    drop_clr    = 1'b0;
+  endtask
+
+  task automatic send_cfg();
+    mrm_ref_comp_cfg(int'(cfg.duty_min), int'(cfg.duty_max), int'(cfg.ss_step), int'(cfg.fp_entry),
+                     int'(cfg.fp_exit), int'(cfg.fp_slope), int'(cfg.slope_en), int'(cfg.fp_max_on),
+                     int'(cfg.fp_holdoff));
+  endtask
+
+  task automatic random_cfg();
+    cfg.duty_min   = chance(50) ? 16'd0 : 16'(range(0, 3000));
+    cfg.duty_max   = chance(20) ? 16'hFFFF : 16'(range(3000, 20000));
+    cfg.ss_step    = chance(20) ? 16'hFFFF : 16'(range(1, 20000));
+    cfg.fp_entry   = chance(30) ? 16'hFFFF : 16'(range(0, 4000));
+    cfg.fp_exit    = s16_t'(range(-2000, 2000));
+    cfg.fp_slope   = chance(30) ? 16'hFFFF : 16'(range(0, 4000));
+    cfg.slope_en   = chance(50);
+    cfg.fp_max_on  = 16'(range(0, 6));
+    cfg.fp_holdoff = 16'(range(0, 6));
+    cfg.rll        = 16'(range(0, 3000));
+    cfg.ll_en      = chance(60);
+  endtask
+
+  // Designed banks for every phase count, or small random banks
+  coef_set_t designed[8];
+
+  task automatic design_banks();
+    int ki, b0, b1, b2, a1, a2, g;
+    for (int n = 0; n < 8; n++) begin
+      mrm_ref_design(n + 1, n < 4 ? 360 : 540, 12.0, ki, b0, b1, b2, a1, a2, g);
+      designed[n].ki = coef_t'(ki);
+      designed[n].b0 = coef_t'(b0);
+      designed[n].b1 = coef_t'(b1);
+      designed[n].b2 = coef_t'(b2);
+      designed[n].a1 = coef_t'(a1);
+      designed[n].a2 = coef_t'(a2);
+      designed[n].g  = coef_t'(g);
+    end
+  endtask
+
+  task automatic random_shadow(bit use_design);
+    if (use_design) begin
+      cfg.coef_shadow = designed[$urandom_range(7)];
+    end else begin
+      cfg.coef_shadow.ki = coef_t'(range(-20000, 20000));
+      cfg.coef_shadow.b0 = coef_t'(range(-3000000, 3000000));
+      cfg.coef_shadow.b1 = coef_t'(range(-300000, 300000));
+      cfg.coef_shadow.b2 = coef_t'(range(-3000000, 3000000));
+      cfg.coef_shadow.a1 = coef_t'(range(-6000000, 0));
+      cfg.coef_shadow.a2 = coef_t'(range(0, 2000000));
+      cfg.coef_shadow.g  = coef_t'(range(-4000000, 4000000));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Model events for the inputs of this cycle
+  // ---------------------------------------------------------------------------
+  task automatic model_events();
+    update_t u;
+    int      accepted;
+    int      state_prev;
+    longint  fast_before;
+    longint  pending_before;
+
+    state_prev     = int'(mrm_ref_comp_get("state"));
+    fast_before    = mrm_ref_comp_get("fast");
+    pending_before = mrm_ref_comp_get("pending");
+    if (err_valid) begin
+      last_sample = cycle;
+      accepted = mrm_ref_comp_sample(cycle, int'(err_raw), int'(err_filt), int'(phases_ready));
+      if (accepted != 0) begin
+        u.cycle         = cycle;
+        u.duty          = mrm_ref_comp_get("duty");
+        u.e             = mrm_ref_comp_get("e");
+        u.droop         = mrm_ref_comp_get("droop");
+        u.u             = mrm_ref_comp_get("u");
+        u.i_law         = mrm_ref_comp_get("i");
+        u.i_after       = mrm_ref_comp_get("i_after");
+        u.fast          = mrm_ref_comp_get("fast");
+        u.ss_skip       = mrm_ref_comp_get("ss_skip");
+        u.pending       = mrm_ref_comp_get("pending");
+        u.state_before  = state_prev;
+        u.state_after   = int'(mrm_ref_comp_get("state"));
+        u.fast_rise     = u.fast != 0 && fast_before == 0;
+        u.droop_checked = cycle - last_itot > 4;
+        u.disturbed     = 1'b0;
+        duty_queue.push_back(u);
+        e_queue.push_back(u);
+        settle_queue.push_back(u);
+        last_accept = cycle;
+        if (pending_before != 0 && u.pending == 0) pending_clear = cycle + SETTLE;
+        seen_reinit += mrm_ref_comp_get("reinit");
+        seen_fast += longint'(u.fast_rise);
+        seen_close += longint'(u.state_before == LOOP_SS && u.state_after == LOOP_CLOSED);
+        seen_sat += longint'(u.u == 8388607 || u.u == -8388608);
+        seen_state[u.state_before]++;
+        state_before = state_prev;
+        outstanding  = 1'b1;
+        if (twin_phase) twin_compare(u);
+      end
+    end
+    mrm_ref_comp_rail(cycle, int'(rail_run));
+    mrm_ref_comp_ff(cycle, int'(ff_valid), int'(ff), int'(ff_stale));
+    if (itot_valid) begin
+      mrm_ref_comp_itot(cycle, int'(itot), int'(cfg.rll), int'(cfg.ll_en));
+      last_itot = cycle;
+    end
+    if (bank_change) mrm_ref_comp_bank(cycle, int'(bank));
+    if (trace && (bank_change || coef_commit || rail_run != (state_prev != LOOP_OFF))) begin
+      $display("trace %0d: bank_change %0d bank %0d commit %0d to %0d rail %0d state %0d", cycle,
+               bank_change, bank, coef_commit, coef_commit_bank, rail_run, state_prev);
+    end
+    if (coef_commit) begin
+      mrm_ref_comp_commit(cycle, int'(coef_commit_bank), int'(cfg.coef_shadow.ki),
+                          int'(cfg.coef_shadow.b0), int'(cfg.coef_shadow.b1),
+                          int'(cfg.coef_shadow.b2), int'(cfg.coef_shadow.a1),
+                          int'(cfg.coef_shadow.a2), int'(cfg.coef_shadow.g));
+      last_commit = cycle;
+    end
+
+    // a stopped rail ends every check that waits on the loop state
+    if (!rail_run && state_prev != LOOP_OFF) begin
+      last_rail_stop = cycle;
+      state_before   = LOOP_OFF;
+      foreach (settle_queue[n]) settle_queue[n].disturbed = 1'b1;
+      if (outstanding && cycle - last_accept <= DUTY_LATENCY) seen_stop++;
+    end
+
+    for (int n = 0; n < 3; n++) drop_history[n] = drop_history[n+1];
+    drop_history[3] = mrm_ref_comp_get("drops");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Output checks for this cycle
+  // ---------------------------------------------------------------------------
+  task automatic check_outputs();
+    longint model_state;
+    bit     drop_ok;
+
+    // duty and its latency
+    while (duty_queue.size() > 0 && cycle - duty_queue[0].cycle > DUTY_LATENCY) begin
+      check("duty given within the latency", 0, 1);
+      void'(duty_queue.pop_front());
+    end
+    if (duty_valid) begin
+      if (duty_queue.size() == 0) begin
+        check("duty_valid without an accepted sample", 1, 0);
+      end else begin
+        update_t u = duty_queue.pop_front();
+        check("duty", longint'(duty), u.duty);
+        check_true("duty latency", cycle - u.cycle <= DUTY_LATENCY);
+        outstanding = 1'b0;
+      end
+    end
+
+    // loop error
+    while (e_queue.size() > 0 && cycle - e_queue[0].cycle > DUTY_LATENCY) begin
+      check("e given within the latency", 0, 1);
+      void'(e_queue.pop_front());
+    end
+    if (e_valid) begin
+      if (e_queue.size() == 0) begin
+        check("e_valid without an accepted sample", 1, 0);
+      end else begin
+        update_t u = e_queue.pop_front();
+        check("e", longint'(e_value), u.e);
+      end
+    end
+
+    // fast path rise
+    if (settle_queue.size() > 0 && settle_queue[0].fast_rise &&
+        cycle - settle_queue[0].cycle == FAST_LATENCY && !settle_queue[0].disturbed) begin
+      check("fast high within 5 cycles of the sample", longint'(fast), 1);
+    end
+
+    // state of the update once it has settled
+    while (settle_queue.size() > 0 && cycle - settle_queue[0].cycle >= SETTLE) begin
+      update_t u = settle_queue.pop_front();
+      if (trace) begin
+        $display("trace %0d: state %0d->%0d e %0d u %0d/%0d i %0d/%0d fast %0d/%0d skip %0d/%0d%s",
+                 u.cycle, u.state_before, u.state_after, u.e, u.u, u_value, u.i_after, integ,
+                 u.fast, fast, u.ss_skip, ss_skip, u.disturbed ? " disturbed" : "");
+      end
+      if (!u.disturbed) begin
+        check("u", longint'(u_value), u.u);
+        // the integrator may show the re-initialized value or the one the law gave
+        check_true("integrator", longint'(integ) == u.i_after || longint'(integ) == u.i_law);
+        check("fast", longint'(fast), u.fast);
+        check("ss_skip", longint'(ss_skip), u.ss_skip);
+        if (u.droop_checked && cycle - last_itot > SETTLE + 4) begin
+          check("droop", longint'(droop), u.droop);
+        end
+        if (last_commit < u.cycle) check("coef_pending", longint'(coef_pending), u.pending);
+      end
+    end
+
+    // loop state: during an update either side of its transition is allowed
+    model_state = mrm_ref_comp_get("state");
+    if (outstanding && cycle - last_accept <= DUTY_LATENCY) begin
+      check_true("loop state during an update",
+                 longint'(loop_state) == model_state || int'(loop_state) == state_before);
+    end else begin
+      check("loop state", longint'(loop_state), model_state);
+    end
+
+    // drop count, allowing up to three cycles to count
+    drop_ok = 1'b0;
+    for (int n = 0; n < 4; n++) begin
+      if (longint'(drop_count) == drop_history[n] - drop_base) drop_ok = 1'b1;
+    end
+    check_true("drop count", drop_ok);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Real-valued twin over the unsaturated run
+  // ---------------------------------------------------------------------------
+  // The compensator output is the duty command, so the twin's u is carried
+  // through D = FF x (1 + u) and compared in duty LSB. The drift of u itself is
+  // reported, in u LSB, for information.
+  localparam longint TWIN_FF = longint'(1) << 20;
+
+  real twin_u;
+  real twin_u_drift;
+
+  task automatic twin_compare(update_t u);
+    real error;
+    real twin_duty;
+    twin_u = mrm_twin_update(real'(u.e));
+    if (u.state_before == LOOP_CLOSED) begin
+      twin_duty = real'(TWIN_FF) / 256.0 * (1.0 + twin_u / 4194304.0);
+      error = real'(u.duty) - twin_duty;
+      if (error < 0) error = -error;
+      if (error > twin_max) twin_max = error;
+      if (error > TWIN_TOL) twin_over++;
+      error = real'(u.u) - twin_u;
+      if (error < 0) error = -error;
+      if (error > twin_u_drift) twin_u_drift = error;
+      if (u.u > twin_umax) twin_umax = u.u;
+      if (-u.u > twin_umax) twin_umax = -u.u;
+      twin_count++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // One cycle: drive at the falling edge, the unit samples at the rising edge
+  // ---------------------------------------------------------------------------
+  task automatic step();
+    @(negedge clk);
+    cycle++;
+  endtask
+
+  task automatic end_cycle();
+    model_events();
+    @(posedge clk);
+  endtask
+
+  // Next sample: mostly spaced 24 or more, sometimes closer to test drops
+  longint next_sample;
+
+  function automatic longint sample_gap(bit allow_close);
+    if (allow_close && chance(12)) return longint'(range(1, 23));
+    return longint'(range(24, 70));
+  endfunction
+
+  // Error right at a fast-path threshold
+  task automatic boundary_sample();
+    longint target;
+    longint held = mrm_ref_comp_get("droop_held");
+    case ($urandom_range(
+        5
+    ))
+      0: target = longint'(cfg.fp_entry);
+      1: target = longint'(cfg.fp_entry) + 1;
+      2: target = longint'(cfg.fp_exit);
+      3: target = longint'(cfg.fp_exit) - 1;
+      4: target = mrm_ref_comp_get("e") + longint'(cfg.fp_slope);
+      default: target = mrm_ref_comp_get("e") + longint'(cfg.fp_slope) + 1;
+    endcase
+    if (-(target + held) >= -32768 && -(target + held) <= 32767) begin
+      err_filt = verrf_t'(-(target + held));
+    end
+  endtask
+
+  task automatic random_cycle(bit allow_close, bit allow_requests);
+    bit     near_sample;
+    longint model_state = mrm_ref_comp_get("state");
+    bit     pending = mrm_ref_comp_get("pending") != 0;
+    bit     commit_ok;
+    idle_inputs();
+
+    if (cycle >= next_sample) begin
+      err_valid = 1'b1;
+      err_raw   = verr_t'(range(-40, 40));
+      err_filt  = chance(50) ? verrf_t'(signed'(err_raw) * 64) : verrf_t'(range(-5000, 5000));
+      if (chance(3)) err_filt = verrf_t'(range(-32768, 32767));
+      if (model_state == LOOP_CLOSED && cycle - last_itot > 4 && chance(15)) boundary_sample();
+      next_sample = cycle + sample_gap(allow_close);
+    end
+    near_sample = err_valid || next_sample - cycle <= 2 || cycle - last_sample <= 2;
+
+    if (chance(1)) begin
+      itot_valid = 1'b1;
+      itot       = itot_t'(chance(90) ? range(-500, 20000) : range(-524288, 524287));
+    end
+
+    // a fresh FF clears stale, and stale may rise again away from samples
+    if (chance(1)) begin
+      ff_valid = 1'b1;
+      ff       = ff_t'(range(600000, 1600000));
+      ff_stale = 1'b0;
+    end else if (!ff_stale && !near_sample && $urandom_range(1999) == 0) begin
+      ff_stale = 1'b1;
+    end
+
+    if (chance(2) && !near_sample) phases_ready = chance(80);
+
+    // Requests avoid only the update that closes the loop, whose switch time is free
+    if (allow_requests &&
+        ((model_state == LOOP_CLOSED && !(outstanding && state_before != LOOP_CLOSED &&
+                                          cycle - last_accept <= SETTLE)) ||
+         (model_state != LOOP_CLOSED && !err_valid && cycle - last_accept > SETTLE))) begin
+      if (request_mask[0] && chance(1)) begin
+        bank_change = 1'b1;
+        bank        = bank_t'($urandom_range(3));
+      end
+      // a second commit waits until the first has been applied, as the registers refuse it
+      commit_ok = !pending && cycle > pending_clear && cycle > shadow_hold;
+      if (request_mask[2:1] != 0 && commit_ok && chance(1)) begin
+        coef_commit      = 1'b1;
+        coef_commit_bank = bank;
+        if (request_mask[2] && (!request_mask[1] || chance(40))) begin
+          coef_commit_bank = bank_t'(int'(bank) + range(1, 3));
+        end
+      end
+    end
+
+    // the shadow set stays still while a commit waits for its update
+    if (coef_commit || pending) shadow_hold = cycle + 3;
+    if (chance(1) && cycle > shadow_hold) random_shadow(chance(60));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random run with rail cycling, stale FF, drops and requests
+  // ---------------------------------------------------------------------------
+  task automatic random_run(int updates);
+    longint start = mrm_ref_comp_get("updates");
+    longint rail_toggle = cycle + range(200, 3000);
+    while (mrm_ref_comp_get(
+        "updates"
+    ) - start < updates) begin
+      step();
+      check_outputs();
+      random_cycle(1'b1, 1'b1);
+
+      // rail edges land at random or while an update is under way
+      if (cycle >= rail_toggle && !err_valid && next_sample - cycle > 3 &&
+          (cycle - last_accept inside {[1 : DUTY_LATENCY - 1]} || chance(
+              5
+          ))) begin
+        rail_run    = chance(70) ? 1'b1 : ~rail_run;
+        rail_toggle = cycle + range(300, 8000);
+      end
+      if (!rail_run && cycle - last_accept > SETTLE && next_sample - cycle > 3 &&
+          cycle - last_itot > 5 && !itot_valid && chance(
+              1
+          )) begin
+        random_cfg();
+        send_cfg();
+      end
+      if ($urandom_range(
+              4999
+          ) == 0 && !err_valid && cycle - last_sample > 3 && next_sample - cycle > 3) begin
+        drop_clr  = 1'b1;
+        drop_base = drop_history[3];
+      end
+      end_cycle();
+    end
+  endtask
+
+  // Stale FF episode: the loop waits in WAIT until a fresh FF arrives
+  task automatic stale_episode();
+    repeat (range(
+        100, 400
+    )) begin
+      bit stale = ff_stale;
+      step();
+      check_outputs();
+      random_cycle(1'b0, 1'b0);
+      ff_valid = 1'b0;
+      ff_stale = stale;
+      if (!err_valid && next_sample - cycle > 2 && cycle - last_sample > 2) ff_stale = 1'b1;
+      end_cycle();
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Twin run: closed loop with a designed bank and small e
+  // ---------------------------------------------------------------------------
+  task automatic twin_run(int updates);
+    longint start;
+
+    // rail off, no droop, then the designed bank committed while OFF
+    for (int n = 0; n < 48; n++) begin
+      step();
+      check_outputs();
+      idle_inputs();
+      rail_run = 1'b0;
+      if (n == 30) begin
+        cfg.ll_en  = 1'b0;
+        itot_valid = 1'b1;
+        itot       = '0;
+      end
+      if (n == 40) begin
+        cfg.duty_min    = 16'd0;
+        cfg.duty_max    = 16'hFFFF;
+        cfg.ss_step     = 16'hFFFF;
+        cfg.fp_entry    = 16'hFFFF;
+        cfg.slope_en    = 1'b0;
+        cfg.coef_shadow = designed[$urandom_range(7)];
+        send_cfg();
+      end
+      if (n == 42) begin
+        coef_commit      = 1'b1;
+        coef_commit_bank = bank;
+        ff_valid         = 1'b1;
+        ff               = ff_t'(TWIN_FF);
+        ff_stale         = 1'b0;
+        phases_ready     = 1'b1;
+      end
+      if (n == 47) rail_run = 1'b1;
+      end_cycle();
+    end
+
+    while (mrm_ref_comp_get(
+        "state"
+    ) != LOOP_CLOSED) begin
+      step();
+      check_outputs();
+      idle_inputs();
+      if (cycle >= next_sample) begin
+        err_valid   = 1'b1;
+        err_raw     = '0;
+        err_filt    = '0;
+        next_sample = cycle + 24;
+      end
+      end_cycle();
+    end
+
+    mrm_twin_reset();
+    mrm_twin_load(int'(cfg.coef_shadow.ki), int'(cfg.coef_shadow.b0), int'(cfg.coef_shadow.b1),
+                  int'(cfg.coef_shadow.b2), int'(cfg.coef_shadow.a1), int'(cfg.coef_shadow.a2));
+    twin_phase = 1'b1;
+    start = mrm_ref_comp_get("updates");
+    while (mrm_ref_comp_get(
+        "updates"
+    ) - start < updates) begin
+      step();
+      check_outputs();
+      idle_inputs();
+      if (cycle >= next_sample) begin
+        err_valid   = 1'b1;
+        err_filt    = verrf_t'(range(-64, 64));
+        err_raw     = verr_t'(signed'(err_filt) >>> 6);
+        next_sample = cycle + longint'(range(24, 30));
+      end
+      end_cycle();
+    end
+    twin_phase = 1'b0;
+
+    $display("twin: %0d closed updates, max |u| %0d, max |D - twin| %0.3f duty LSB, %0d above %0d LSB, max |u - twin| %0.1f u LSB",
+             twin_count, twin_umax, twin_max, twin_over, TWIN_TOL, twin_u_drift);
+    check_true("u stays unsaturated over the twin run", twin_umax < (1 << 22));
+    check_true("duty within 2 LSB of the twin over the run",
+               twin_count >= updates && twin_max <= TWIN_TOL);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    cfg              = '0;
+    cfg.duty_max     = RST_DUTY_MAX;
+    cfg.ss_step      = RST_SS_STEP;
+    cfg.fp_entry     = RST_FP_ENTRY;
+    cfg.fp_slope     = RST_FP_SLOPE;
+    cfg.fp_max_on    = RST_FP_MAX_ON;
+    cfg.fp_holdoff   = RST_FP_HOLDOFF;
+    cfg.fp_exit      = RST_FP_EXIT;
+    rst_n            = 1'b0;
+    err_raw          = '0;
+    err_filt         = '0;
+    itot             = '0;
+    ff               = '0;
+    ff_stale         = 1'b1;
+    rail_run         = 1'b0;
+    phases_ready     = 1'b1;
+    bank             = '0;
+    coef_commit_bank = '0;
+    idle_inputs();
+    cycle          = 0;
+    passed         = 0;
+    failed         = 0;
+    reports        = 0;
+    drop_base      = 0;
+    drop_history   = '{0, 0, 0, 0};
+    last_accept    = -1000;
+    last_itot      = -1000;
+    last_rail_stop = -1000;
+    last_commit    = -1000;
+    shadow_hold    = 0;
+    pending_clear  = 0;
+    last_sample    = -1000;
+    twin_umax      = 0;
+    seen_reinit    = 0;
+    seen_fast      = 0;
+    seen_close     = 0;
+    seen_stop      = 0;
+    seen_sat       = 0;
+    seen_state     = '{0, 0, 0, 0};
+    outstanding    = 1'b0;
+    twin_phase     = 1'b0;
+    twin_max       = 0.0;
+    twin_u_drift   = 0.0;
+    twin_over      = 0;
+    twin_count     = 0;
+    next_sample    = 40;
+
+    trace          = $test$plusargs("trace");
+    if (!$value$plusargs("requests=%d", request_mask)) request_mask = 3'b111;
+    design_banks();
+    mrm_ref_comp_reset();
+    send_cfg();
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+
+    random_run(RANDOM_UPDATES / 2);
+    stale_episode();
+
+    // synchronous reset in the middle of the run
+    step();
+    check_outputs();
+    idle_inputs();
+    rst_n = 1'b0;
+    mrm_ref_comp_reset();
+    send_cfg();
+    duty_queue.delete();
+    e_queue.delete();
+    settle_queue.delete();
+    drop_base    = 0;
+    drop_history = '{0, 0, 0, 0};
+    outstanding  = 1'b0;
+    ff_stale     = 1'b1;
+    rail_run     = 1'b0;
+    bank         = '0;
+    @(posedge clk);
+    @(negedge clk);
+    cycle++;
+    rst_n = 1'b1;
+    next_sample = cycle + 30;
+    end_cycle();
+
+    random_run(RANDOM_UPDATES / 2);
+    twin_run(TWIN_UPDATES);
+
+    repeat (SETTLE + 2) begin
+      step();
+      check_outputs();
+      idle_inputs();
+      end_cycle();
+    end
+    check("updates left without a duty", duty_queue.size(), 0);
+
+    $display("updates %0d (OFF %0d, WAIT %0d, SOFT_START %0d, CLOSED %0d), drops %0d",
+             mrm_ref_comp_get("updates"), seen_state[0], seen_state[1], seen_state[2],
+             seen_state[3], mrm_ref_comp_get("drops"));
+    $display("re-initializations %0d, fast entries %0d, loop closings %0d, u saturated %0d",
+             seen_reinit, seen_fast, seen_close, seen_sat);
+    $display("rail stops during an update %0d", seen_stop);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "compensator unit bench failed");
+    $finish;
+  end
+
+endmodule
