@@ -64,8 +64,11 @@ module mrm_phase_ctrl
     end
   endfunction
 
-  function automatic logic is_switching(input phase_state_e state);
-    is_switching = (state == PH_RAMP_IN) || (state == PH_ON) || (state == PH_RAMP_OUT);
+  // A ramp-out at weight zero has left the set and waits for its last pulse
+  function automatic logic is_switching(input phase_state_e state,
+                                        input logic [WEIGHT_W-1:0] weight);
+    is_switching = (state == PH_RAMP_IN) || (state == PH_ON) ||
+        (state == PH_RAMP_OUT && weight != '0);
   endfunction
 
   // ===========================================================================
@@ -323,10 +326,15 @@ module mrm_phase_ctrl
             state_nxt = PH_OFF_WAIT;
           end else if (wanted[p]) begin
             state_nxt = (weight_r == WEIGHT_W'(WEIGHT_FULL)) ? PH_ON : PH_RAMP_IN;
+          end else if (weight_r == '0) begin
+            // The enable stays up for one period so that the last pulse ends
+            if (first_due_r) begin
+              state_nxt = PH_OFF_WAIT;
+            end
           end else if (i_period_start[p]) begin
             weight_nxt = weight_r - 1'b1;
             if (weight_r == WEIGHT_W'(1)) begin
-              state_nxt = PH_OFF_WAIT;
+              restart = 1'b1;
             end
           end
         end
@@ -386,7 +394,8 @@ module mrm_phase_ctrl
     // -------------------------------------------------------------------------
     // The compares are registered against the count one tick ahead, so a due
     // flag is high from exactly the limit in ticks after the state was entered.
-    assign first_limit = (state_r == PH_WAKING) ? i_cfg.wake_timeout : i_cfg.off_min;
+    assign first_limit = (state_r == PH_WAKING) ? i_cfg.wake_timeout :
+      (state_r == PH_RAMP_OUT) ? timer_t'(i_cfg.period) : i_cfg.off_min;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -394,8 +403,9 @@ module mrm_phase_ctrl
         first_due_r <= 1'b0;
         stuck_due_r <= 1'b0;
       end else if (restart) begin
-        elapsed_r   <= timer_t'(1);
-        first_due_r <= (state_nxt == PH_WAKING) ? wake_zero_r : off_min_zero_r;
+        elapsed_r <= timer_t'(1);
+        first_due_r <= (state_nxt == PH_WAKING) ? wake_zero_r :
+            (state_nxt == PH_RAMP_OUT) ? 1'b0 : off_min_zero_r;
         stuck_due_r <= stuck_zero_r;
       end else begin
         elapsed_r   <= timer_inc(elapsed_r);
@@ -415,7 +425,7 @@ module mrm_phase_ctrl
       end else begin
         timeout_evt_r <= timeout_evt;
         stuck_evt_r   <= stuck_evt;
-        lost_evt_r    <= is_switching(state_r) && ready_prev_r && !i_ready_sync[p];
+        lost_evt_r    <= is_switching(state_r, weight_r) && ready_prev_r && !i_ready_sync[p];
       end
     end
 
@@ -423,7 +433,7 @@ module mrm_phase_ctrl
     assign o_state[p]            = state_r;
     assign o_weight[p]           = weight_r;
     assign o_weight_nxt[p]       = weight_nxt;
-    assign o_switching_nxt[p]    = is_switching(state_nxt);
+    assign o_switching_nxt[p]    = is_switching(state_nxt, weight_nxt);
     assign o_wake_lat[p]         = measured_r ? latency_r : i_cfg.wake_default;
     assign o_evt_wake_timeout[p] = timeout_evt_r;
     assign o_evt_ready_stuck[p]  = stuck_evt_r;
@@ -444,10 +454,12 @@ module mrm_phase_ctrl
         state_r == PH_RAMP_OUT);
     a_weight_idle :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !is_switching(
-        state_r
+        state_r, weight_r
     ) |-> weight_r == '0);
     a_switching_enabled :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) is_switching(state_r) |-> enable_r);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) is_switching(
+        state_r, weight_r
+    ) |-> enable_r);
     a_enable_state :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         enable_r == (state_r inside {PH_WAKING, PH_RAMP_IN, PH_ON, PH_RAMP_OUT}));

@@ -494,9 +494,14 @@ module tb;
     @(negedge clk);
     manual_start[2] = 1'b0;
     @(negedge clk);
-    check(!phase_en[2] && state_of(2) == PH_OFF_WAIT && weight[2] == 4'd0,
-          "enable did not fall at weight 0");
-    check(!switching[2], "phase still switching in OFF_WAIT");
+    tick(1);
+    check(phase_en[2] && state_of(2) == PH_RAMP_OUT && weight[2] == 4'd0,
+          "enable fell at weight 0 before the last pulse could end");
+    check(!switching[2], "phase still switching at weight 0");
+    fall = cycle;
+    wait_state(2, PH_OFF_WAIT, int'(cfg.period) + 10, "end of the last period");
+    check(!phase_en[2] && cycle - fall >= int'(cfg.period) - 2, $sformatf(
+          "enable fell %0d cycles after weight 0, period %0d", cycle - fall, cfg.period));
 
     // Re-add at once while ready is still high from the last wake
     off_delay[2]  = 150;
@@ -520,6 +525,8 @@ module tb;
     tick(3);
     off_delay[2] = 3;
     for (int w = 7; w >= 0; w--) pulse_start(2);
+    wait_state(2, PH_OFF_WAIT, int'(cfg.period) + 10, "end of the last period");
+    tick(1);
     fall = fall_cycle[2];
     cfg.n_cfg = 4'd3;
     wait_state(2, PH_WAKING, 400, "re-add after OFF_MIN");
@@ -810,6 +817,7 @@ module tb;
     check(state_of(2) == PH_RAMP_OUT && weight[2] == 4'd3 && phase_en[2],
           "shed during ramp in did not ramp out from weight 3");
     for (int w = 2; w >= 0; w--) pulse_start(2);
+    wait_state(2, PH_OFF_WAIT, int'(cfg.period) + 10, "end of the last period");
     check(state_of(2) == PH_OFF_WAIT && !phase_en[2], "ramp out from weight 3 did not end");
 
     // A fault during ramp in or ramp out drops the enable at once
