@@ -438,9 +438,10 @@ WAKING       Counts ticks. At the low-to-high edge of synchronized ready the cou
              it reports a wake timeout
 RAMP_IN      Weight rises by one at each of its own period starts, to ON at 8
 ON           Weight 8. Goes to RAMP_OUT when its rank is no longer wanted
-RAMP_OUT     Weight falls by one at each of its own period starts. At 0 the enable falls and
-             the phase goes to OFF_WAIT. An add, hold or pre-activation that wants the rank
-             again turns it back to RAMP_IN from its present weight
+RAMP_OUT     Weight falls by one at each of its own period starts. At 0 the phase leaves the
+             switching set, keeps its enable for P + 1 more ticks so that its last pulse
+             ends, then drops the enable and goes to OFF_WAIT. An add or pre-activation that
+             wants the rank again turns it back to RAMP_IN from its present weight
 OFF_WAIT     Enable low. Goes to OFF once synchronized ready has been seen low and OFF_MIN
              ticks have passed since the enable fell. Ready still high STUCK_TIMEOUT ticks
              after the enable fell reports ready stuck
