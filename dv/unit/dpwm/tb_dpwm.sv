@@ -1,0 +1,963 @@
+// =============================================================================
+// tb_dpwm.sv : self-checking unit testbench of the DPWM
+// =============================================================================
+
+module tb_dpwm;
+
+  import mrm_pkg::*;
+  import mrm_reg_pkg::*;
+
+  // The period register is sampled this many counts before the wrap
+  localparam int PERIOD_LEAD = 32;
+  localparam int DUTY_AGE = 16;
+  localparam int HIST = 32;
+  localparam int LONG_AGO = 1 << 20;
+  localparam int REPORT_MAX = 10;
+
+  // ---------------------------------------------------------------------------
+  // Checks and coverage items
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    E_COUNT,
+    E_WRAP,
+    E_LATCH,
+    E_PWM,
+    E_START,
+    E_TRUNC_PULSE,
+    E_ON_COUNT,
+    E_SKIP,
+    E_DITHER,
+    E_DP_AGE,
+    E_ENCODING,
+    E_MIN_ON,
+    E_MIN_OFF,
+    E_NO_DRIVE,
+    E_OFFSET,
+    E_SPACING,
+    E_PULSE_LEN,
+    E_TRUNC_LATENCY,
+    E_OC_REHIGH,
+    E_SKIP_LOW,
+    E_EARLY_TRI,
+    E_FAST_RISE,
+    E_N
+  } check_e;
+
+  typedef enum int {
+    C_START,
+    C_CARRY,
+    C_N_CHANGE,
+    C_P_CHANGE,
+    C_SPAN_CHANGE,
+    C_WAIT,
+    C_RAISE,
+    C_CAP,
+    C_CLAMP_LOW,
+    C_CLAMP_HIGH,
+    C_SKIP_SHORT,
+    C_SKIP_SS,
+    C_SKIP_OC,
+    C_TRUNC,
+    C_ZC_TRI,
+    C_SKIP_TRI,
+    C_FAST_RISE,
+    C_FAST_BLOCKED,
+    C_FAST_END,
+    C_WITHDRAWN,
+    C_FORCE_LOW,
+    C_N
+  } cover_e;
+
+  string check_name[E_N] = '{
+      "master count",
+      "wrap",
+      "period latch",
+      "pwm output",
+      "period start",
+      "truncated pulse",
+      "on-count",
+      "skip flag",
+      "dither accumulator",
+      "duty age",
+      "encoding",
+      "min on",
+      "min off",
+      "drive allowed",
+      "slot offset",
+      "start spacing",
+      "pulse length",
+      "truncation latency",
+      "high after overcurrent",
+      "skip-mode low",
+      "early tri",
+      "fast rise"
+  };
+
+  string cover_name[C_N] = '{
+      "starts",
+      "dither carries",
+      "N changes",
+      "P changes",
+      "pulses across a change",
+      "spacing waits",
+      "raised to MIN_ON",
+      "capped at P-MIN_OFF",
+      "Dp clamped low",
+      "Dp clamped high",
+      "short skips",
+      "soft-start skips",
+      "overcurrent skips",
+      "truncations",
+      "tri after zero cross",
+      "tri skipped periods",
+      "fast rises",
+      "fast blocked after truncation",
+      "fast ends",
+      "withdrawn pulses",
+      "forced low"
+  };
+
+  int err_count[E_N];
+  int cover_count[C_N];
+  int passed;
+  int failed;
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic running;
+  logic rst_n;
+  cfg_t cfg;
+  logic duty_valid;
+  duty_t duty;
+  loop_state_e loop_state;
+  logic fast;
+  logic ss_skip;
+  logic [NPH-1:0] switching;
+  logic [NPH-1:0][PH_IDX_W-1:0] slot;
+  logic [PH_CNT_W-1:0] n_switching;
+  trim_t [NPH-1:0] trim;
+  logic [NPH-1:0] drive_ok;
+  logic [NPH-1:0] truncate;
+  logic [NPH-1:0] oc_hold;
+  logic [NPH-1:0] force_low;
+  logic [NPH-1:0] zc;
+  pwm_e [NPH-1:0] pwm;
+  logic [NPH-1:0] period_start;
+  logic [NPH-1:0] truncated;
+  logic wrap;
+
+  // The clock stops after the summary, so that it is the last line printed
+  initial begin
+    clk = 1'b0;
+    running = 1'b1;
+    while (running) #5 clk = ~clk;
+  end
+
+  mrm_dpwm dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_cfg         (cfg),
+      .i_duty_valid  (duty_valid),
+      .i_duty        (duty),
+      .i_loop_state  (loop_state),
+      .i_fast        (fast),
+      .i_ss_skip     (ss_skip),
+      .i_switching   (switching),
+      .i_slot        (slot),
+      .i_n_switching (n_switching),
+      .i_trim        (trim),
+      .i_drive_ok    (drive_ok),
+      .i_truncate    (truncate),
+      .i_oc_hold     (oc_hold),
+      .i_force_low   (force_low),
+      .i_zc          (zc),
+      .o_pwm         (pwm),
+      .o_period_start(period_start),
+      .o_truncated   (truncated),
+      .o_wrap        (wrap)
+  );
+
+  // Internal registers of each channel
+  duty_t   tap_dp  [NPH];
+  period_t tap_on  [NPH];
+  duty_t   tap_acc [NPH];
+  logic    tap_skip[NPH];
+
+  for (genvar p = 0; p < NPH; p++) begin : g_tap
+    assign tap_dp[p]   = dut.g_chan[p].u_chan.dp_r;
+    assign tap_on[p]   = dut.g_chan[p].u_chan.on_count_r;
+    assign tap_acc[p]  = dut.g_chan[p].u_chan.dither_acc_r;
+    assign tap_skip[p] = dut.g_chan[p].u_chan.skip_r;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reporting
+  // ---------------------------------------------------------------------------
+  int cyc;
+
+  function automatic void fail(check_e c, int p, string msg);
+    if (err_count[c] < REPORT_MAX) begin
+      $display("ERROR cycle %0d phase %0d %s: %s", cyc, p, check_name[c], msg);
+    end
+    err_count[c]++;
+  endfunction
+
+  function automatic int min_int(int a, int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic int max_int(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // Slot offset round(j P / N), halves up, by plain division
+  function automatic int offset_ref(int j, int per, int n);
+    return (2 * j * per + n) / (2 * n);
+  endfunction
+
+  function automatic int clamp_dp(int d, int t);
+    return min_int(max_int(d + t, 0), 65535);
+  endfunction
+
+  function automatic int clamp_period(int v);
+    return min_int(max_int(v, PERIOD_MIN), PERIOD_MAX);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Inputs of the previous cycle, as the design sampled them
+  // ---------------------------------------------------------------------------
+  logic                               q_rst_n;
+  cfg_t                               q_cfg;
+  logic                               q_duty_valid;
+  duty_t                              q_duty;
+  logic                               q_fast;
+  logic                               q_ss_skip;
+  logic                               q_skip_mode;
+  logic  [     NPH-1:0]               q_switching;
+  logic  [     NPH-1:0][PH_IDX_W-1:0] q_slot;
+  logic  [PH_CNT_W-1:0]               q_n_switching;
+  logic  [     NPH-1:0]               q_drive_ok;
+  logic  [     NPH-1:0]               q_truncate;
+  logic  [     NPH-1:0]               q_oc_hold;
+  logic  [     NPH-1:0]               q_force_low;
+  logic  [     NPH-1:0]               q_zc;
+
+  // ---------------------------------------------------------------------------
+  // Reference state
+  // ---------------------------------------------------------------------------
+  int                                 m_cnt;
+  int                                 m_per;
+  int                                 m_per_next;
+  int                                 m_n;
+  logic  [     NPH-1:0]               m_member;
+  int                                 m_slot        [ NPH];
+  int                                 m_dreg;
+  int                                 cand          [HIST] [NPH];
+
+  pwm_e                               m_out         [ NPH];
+  int                                 m_hrun        [ NPH];
+  int                                 m_lrun        [ NPH];
+  int                                 m_start_at    [ NPH];
+  int                                 m_on          [ NPH];
+  logic                               m_over        [ NPH];
+  logic                               m_oc          [ NPH];
+  logic                               m_zcw         [ NPH];
+  logic                               m_active      [ NPH];
+  int                                 m_acc         [ NPH];
+
+  // Observed waveform
+  pwm_e                               o_prev        [ NPH];
+  int                                 o_hrun        [ NPH];
+  int                                 o_lrun        [ NPH];
+  int                                 o_start_at    [ NPH];
+  int                                 o_on          [ NPH];
+  logic                               o_oc_block    [ NPH];
+  logic                               o_zc_seen     [ NPH];
+  logic                               o_forced      [ NPH];
+  logic                               o_pulse       [ NPH];
+  logic                               o_clean       [ NPH];
+  logic                               o_span        [ NPH];
+  int                                 o_end_at      [ NPH];
+
+  task automatic model_reset();
+    m_cnt      = 0;
+    m_per      = int'(RST_PERIOD);
+    m_per_next = int'(RST_PERIOD);
+    m_n        = 0;
+    m_member   = '0;
+    m_dreg     = 0;
+    for (int p = 0; p < NPH; p++) begin
+      m_slot[p]     = 0;
+      m_out[p]      = PWM_TRI;
+      m_hrun[p]     = 0;
+      m_lrun[p]     = LONG_AGO;
+      m_start_at[p] = -LONG_AGO;
+      m_on[p]       = 0;
+      m_over[p]     = 1'b1;
+      m_oc[p]       = 1'b0;
+      m_zcw[p]      = 1'b0;
+      m_active[p]   = 1'b0;
+      m_acc[p]      = 0;
+      o_prev[p]     = PWM_TRI;
+      o_hrun[p]     = 0;
+      o_lrun[p]     = LONG_AGO;
+      o_start_at[p] = -LONG_AGO;
+      o_on[p]       = 0;
+      o_oc_block[p] = 1'b0;
+      o_zc_seen[p]  = 1'b0;
+      o_forced[p]   = 1'b0;
+      o_pulse[p]    = 1'b0;
+      o_clean[p]    = 1'b0;
+      o_span[p]     = 1'b0;
+      o_end_at[p]   = 0;
+      for (int h = 0; h < HIST; h++) cand[h][p] = 0;
+    end
+  endtask
+
+  // Master counter, period sampling and the latch at the wrap
+  task automatic step_master(output logic member_prev[NPH]);
+    int per_prev;
+    int n_prev;
+    for (int p = 0; p < NPH; p++) member_prev[p] = m_member[p];
+    per_prev = m_per;
+    n_prev   = m_n;
+    if (m_cnt == m_per - PERIOD_LEAD) m_per_next = clamp_period(int'(q_cfg.period));
+    if (m_cnt == m_per - 1) begin
+      m_cnt    = 0;
+      m_per    = m_per_next;
+      m_member = q_switching;
+      m_n      = int'(q_n_switching);
+      for (int p = 0; p < NPH; p++) m_slot[p] = int'(q_slot[p]);
+      if (m_n != n_prev) cover_count[C_N_CHANGE]++;
+      if (m_per != per_prev) cover_count[C_P_CHANGE]++;
+      if ((m_n != n_prev) || (m_per != per_prev)) begin
+        for (int p = 0; p < NPH; p++) if (o_pulse[p]) o_span[p] = 1'b1;
+      end
+    end else begin
+      m_cnt++;
+    end
+    if (dut.master_cnt_r != period_t'(m_cnt))
+      fail(E_COUNT, 0, $sformatf("dut %0d, expected %0d", dut.master_cnt_r, m_cnt));
+    if (wrap != (m_cnt == 0)) fail(E_WRAP, 0, $sformatf("wrap %0b at count %0d", wrap, m_cnt));
+    if ((dut.period_r != period_t'(m_per)) || (dut.n_act_r != PH_CNT_W'(m_n))) begin
+      fail(E_LATCH, 0, $sformatf(
+           "P %0d N %0d, expected P %0d N %0d", dut.period_r, dut.n_act_r, m_per, m_n));
+    end
+  endtask
+
+  // On-count of a period start, from the Dp the design used
+  task automatic start_period(int p, output int on_exp, output logic skip_exp);
+    int dp;
+    int prod;
+    int base;
+    int frac;
+    int sum;
+    int carry;
+    int on_raw;
+    int on_lim;
+    bit short_on;
+    bit seen;
+    dp   = int'(tap_dp[p]);
+    seen = 1'b0;
+    for (int a = 1; a <= DUTY_AGE; a++) begin
+      if (cand[(cyc-a)%HIST][p] == dp) seen = 1'b1;
+    end
+    if (!seen)
+      fail(E_DP_AGE, p, $sformatf("Dp %0d not among the last %0d duty and trim sums", dp, DUTY_AGE
+           ));
+    if (dp == 0) cover_count[C_CLAMP_LOW]++;
+    if (dp == 65535) cover_count[C_CLAMP_HIGH]++;
+
+    prod     = dp * m_per;
+    base     = prod >> 16;
+    frac     = prod & 32'hFFFF;
+    sum      = m_acc[p] + frac;
+    carry    = sum >> 16;
+    m_acc[p] = sum & 32'hFFFF;
+    on_raw   = base + carry;
+    short_on = on_raw < int'(q_cfg.min_on);
+    on_lim   = short_on ? int'(q_cfg.min_on) : on_raw;
+    on_lim   = min_int(on_lim, m_per - int'(q_cfg.min_off));
+    skip_exp = q_ss_skip || q_oc_hold[p] || (short_on && q_skip_mode);
+    on_exp   = skip_exp ? 0 : on_lim;
+    if (carry != 0) cover_count[C_CARRY]++;
+    if (!skip_exp && short_on) cover_count[C_RAISE]++;
+    if (!skip_exp && (on_lim < on_raw)) cover_count[C_CAP]++;
+    if (short_on && q_skip_mode && !q_ss_skip && !q_oc_hold[p]) cover_count[C_SKIP_SHORT]++;
+    if (q_ss_skip) cover_count[C_SKIP_SS]++;
+    if (q_oc_hold[p]) cover_count[C_SKIP_OC]++;
+
+    if (tap_on[p] != period_t'(on_exp))
+      fail(E_ON_COUNT, p, $sformatf(
+           "dut %0d, expected %0d (Dp %0d P %0d)", tap_on[p], on_exp, dp, m_per));
+    if (tap_skip[p] != skip_exp)
+      fail(E_SKIP, p, $sformatf("dut %0b, expected %0b", tap_skip[p], skip_exp));
+    if (tap_acc[p] != duty_t'(m_acc[p]))
+      fail(E_DITHER, p, $sformatf("dut %0d, expected %0d", tap_acc[p], m_acc[p]));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cycle-accurate reference of one phase
+  // ---------------------------------------------------------------------------
+  task automatic step_phase(int p, logic member_prev);
+    logic start;
+    logic hit;
+    int   on_exp;
+    logic skip_exp;
+    logic was_high;
+    logic normal;
+    logic fast_ok;
+    logic cut;
+    logic want;
+    logic active_next;
+    logic zc_wait_next;
+    logic trunc_event;
+    logic trunc_exp;
+    pwm_e off_level;
+    pwm_e out;
+    int   min_on;
+    int   min_off;
+
+    min_on = int'(q_cfg.min_on);
+    min_off = int'(q_cfg.min_off);
+    was_high = (m_out[p] == PWM_HIGH);
+
+    // Period start
+    hit = m_member[p] && (m_n > 0) && (m_cnt == offset_ref(m_slot[p], m_per, m_n));
+    start = hit && q_drive_ok[p] && !was_high && (m_lrun[p] >= min_off) &&
+            ((cyc - m_start_at[p]) >= m_on[p] + min_off);
+    if (hit && q_drive_ok[p] && !start) cover_count[C_WAIT]++;
+
+    zc_wait_next = was_high || (m_zcw[p] && !q_zc[p]);
+    trunc_exp    = 1'b0;
+    if (start) begin
+      start_period(p, on_exp, skip_exp);
+      trunc_exp     = q_oc_hold[p];
+      m_start_at[p] = cyc;
+      m_on[p]       = on_exp;
+      m_over[p]     = 1'b0;
+      m_oc[p]       = q_oc_hold[p];
+      zc_wait_next  = 1'b0;
+      cover_count[C_START]++;
+    end else if (!member_prev) begin
+      m_acc[p] = 0;
+    end
+    active_next = q_drive_ok[p] && (m_active[p] || start || was_high);
+
+    // Output, highest priority first
+    normal      = !m_over[p] && ((cyc - m_start_at[p]) < m_on[p]);
+    fast_ok     = q_fast && member_prev && !q_oc_hold[p] && !q_truncate[p] && !m_oc[p];
+    cut         = was_high && q_truncate[p];
+    want        = !cut && (fast_ok || normal);
+    trunc_event = cut && (m_hrun[p] >= min_on);
+
+    if (!active_next) off_level = PWM_TRI;
+    else if (was_high || (m_lrun[p] < min_off)) off_level = PWM_LOW;
+    else if (!member_prev) off_level = PWM_TRI;
+    else if (q_skip_mode && !zc_wait_next) off_level = PWM_TRI;
+    else off_level = PWM_LOW;
+
+    if (q_force_low[p]) begin
+      out       = (was_high && (m_hrun[p] < min_on)) ? PWM_HIGH : PWM_LOW;
+      m_over[p] = 1'b1;
+    end else if (!q_drive_ok[p]) begin
+      out       = PWM_TRI;
+      m_over[p] = 1'b1;
+    end else if (was_high) begin
+      out = (want || (m_hrun[p] < min_on)) ? PWM_HIGH : off_level;
+    end else begin
+      out = (want && (m_lrun[p] >= min_off)) ? PWM_HIGH : off_level;
+    end
+    if (!q_force_low[p] && q_drive_ok[p] && fast_ok && (out == PWM_HIGH)) m_over[p] = 1'b1;
+    if (trunc_event) begin
+      if (!m_oc[p]) trunc_exp = 1'b1;
+      m_over[p] = 1'b1;
+      m_oc[p]   = 1'b1;
+    end
+
+    // Compare
+    if (pwm[p] != out)
+      fail(E_PWM, p, $sformatf("dut %0d, expected %0d (count %0d)", pwm[p], out, m_cnt));
+    if (period_start[p] != start)
+      fail(E_START, p, $sformatf("dut %0b, expected %0b (count %0d)", period_start[p], start, m_cnt
+           ));
+    if (truncated[p] != trunc_exp)
+      fail(E_TRUNC_PULSE, p, $sformatf("dut %0b, expected %0b", truncated[p], trunc_exp));
+
+    // Advance
+    if (out == PWM_HIGH) begin
+      m_hrun[p] = was_high ? m_hrun[p] + 1 : 1;
+      m_lrun[p] = 0;
+    end else begin
+      m_hrun[p] = 0;
+      m_lrun[p] = was_high ? 1 : min_int(m_lrun[p] + 1, LONG_AGO);
+    end
+    m_out[p]    = out;
+    m_zcw[p]    = zc_wait_next;
+    m_active[p] = active_next;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Rules checked on the observed outputs alone
+  // ---------------------------------------------------------------------------
+  task automatic check_waveform(int p, logic member_prev);
+    pwm_e now;
+    logic rise;
+    logic fall;
+    logic withdrawn;
+    int   min_on;
+    int   min_off;
+
+    now       = pwm[p];
+    min_on    = int'(q_cfg.min_on);
+    min_off   = int'(q_cfg.min_off);
+    rise      = (now == PWM_HIGH) && (o_prev[p] != PWM_HIGH);
+    fall      = (now != PWM_HIGH) && (o_prev[p] == PWM_HIGH);
+    withdrawn = !q_drive_ok[p] && !q_force_low[p];
+
+    if (!(now inside {PWM_TRI, PWM_LOW, PWM_HIGH})) fail(E_ENCODING, p, $sformatf("code %0d", now));
+    if (fall && (o_hrun[p] < min_on) && !withdrawn)
+      fail(E_MIN_ON, p, $sformatf("pulse of %0d counts", o_hrun[p]));
+    if (fall && withdrawn) cover_count[C_WITHDRAWN]++;
+    if (rise && (o_lrun[p] < min_off))
+      fail(E_MIN_OFF, p, $sformatf("off for %0d counts", o_lrun[p]));
+    if ((now != PWM_TRI) && !q_drive_ok[p] && !q_force_low[p])
+      fail(E_NO_DRIVE, p, "driven without drive allowed");
+    if (rise && (!q_drive_ok[p] || q_force_low[p]))
+      fail(E_NO_DRIVE, p, "rise without drive allowed");
+    if (q_force_low[p] && (now == PWM_LOW)) cover_count[C_FORCE_LOW]++;
+
+    // Truncation ends a pulse one cycle after the request
+    if ((o_prev[p] == PWM_HIGH) && q_truncate[p] && (o_hrun[p] >= min_on) && !withdrawn) begin
+      if (now == PWM_HIGH) fail(E_TRUNC_LATENCY, p, "pulse still high");
+      cover_count[C_TRUNC]++;
+    end
+
+    // Period start position and spacing
+    if (period_start[p]) begin
+      if (!m_member[p] || (m_n == 0) || (m_cnt != offset_ref(m_slot[p], m_per, m_n))) begin
+        fail(E_OFFSET, p, $sformatf(
+             "start at count %0d, slot %0d of %0d, P %0d", m_cnt, m_slot[p], m_n, m_per));
+      end
+      if ((cyc - o_start_at[p]) < o_on[p] + min_off) begin
+        fail(E_SPACING, p, $sformatf(
+             "%0d counts after a start with on-count %0d", cyc - o_start_at[p], o_on[p]));
+      end
+    end
+
+    // No high again in a period that was truncated or skipped for overcurrent
+    if (rise && o_oc_block[p] && !period_start[p])
+      fail(E_OC_REHIGH, p, "driven high after overcurrent");
+    if (o_oc_block[p] && q_fast && (now != PWM_HIGH) && q_drive_ok[p] && member_prev)
+      cover_count[C_FAST_BLOCKED]++;
+
+    // Normal pulses run exactly their on-count unless something intervened
+    if (o_pulse[p]) begin
+      if (q_truncate[p] || q_force_low[p] || !q_drive_ok[p] || q_fast) o_clean[p] = 1'b0;
+      if (cyc < o_end_at[p]) begin
+        if (o_clean[p] && (now != PWM_HIGH))
+          fail(E_PULSE_LEN, p, $sformatf("pulse ended %0d counts early", o_end_at[p] - cyc));
+      end else begin
+        if (o_clean[p] && (now == PWM_HIGH)) fail(E_PULSE_LEN, p, "pulse longer than its on-count");
+        if (o_clean[p] && o_span[p]) cover_count[C_SPAN_CHANGE]++;
+        o_pulse[p] = 1'b0;
+      end
+    end
+
+    // Skip mode: low for MIN_OFF after a pulse, then low until a zero cross
+    if (q_zc[p] && (o_prev[p] != PWM_HIGH)) o_zc_seen[p] = 1'b1;
+    if (q_force_low[p] || !q_drive_ok[p]) o_forced[p] = 1'b1;
+    if (q_skip_mode && q_drive_ok[p] && !q_force_low[p] && (o_prev[p] == PWM_LOW) && (now == PWM_TRI)) begin
+      if ((o_lrun[p] < min_off) && !o_forced[p])
+        fail(E_SKIP_LOW, p, $sformatf("tri %0d counts after a pulse", o_lrun[p]));
+      if (!o_zc_seen[p] && !o_forced[p] && !period_start[p] && member_prev)
+        fail(E_EARLY_TRI, p, "tri before a zero cross");
+      if (o_zc_seen[p]) cover_count[C_ZC_TRI]++;
+      if (period_start[p]) cover_count[C_SKIP_TRI]++;
+    end
+
+    // Fast path drives an eligible phase high once MIN_OFF has passed
+    if (q_fast && member_prev && q_drive_ok[p] && !q_force_low[p] && !q_oc_hold[p] && !q_truncate[p] &&
+        !o_oc_block[p] && (o_prev[p] != PWM_HIGH) && (o_lrun[p] >= min_off)) begin
+      if (now != PWM_HIGH) fail(E_FAST_RISE, p, "not driven high by the fast path");
+      else cover_count[C_FAST_RISE]++;
+    end
+    if (fall && !q_fast && !q_truncate[p] && !withdrawn && !q_force_low[p] && !o_pulse[p] &&
+        ((cyc - o_start_at[p]) != o_on[p])) begin
+      cover_count[C_FAST_END]++;
+    end
+
+    // Observed history
+    if ((o_prev[p] == PWM_HIGH) && q_truncate[p] && (o_hrun[p] >= min_on)) o_oc_block[p] = 1'b1;
+    if (now == PWM_HIGH) begin
+      o_zc_seen[p] = 1'b0;
+      o_forced[p]  = 1'b0;
+    end
+    if (period_start[p]) begin
+      o_start_at[p] = cyc;
+      o_on[p]       = m_on[p];
+      o_oc_block[p] = q_oc_hold[p];
+      o_zc_seen[p]  = 1'b1;
+      o_forced[p]   = 1'b0;
+      o_pulse[p]    = (m_on[p] > 0);
+      o_clean[p]    = !(q_truncate[p] || q_force_low[p] || q_fast);
+      o_span[p]     = 1'b0;
+      o_end_at[p]   = cyc + m_on[p];
+    end
+    if (now == PWM_HIGH) begin
+      o_hrun[p] = rise ? 1 : o_hrun[p] + 1;
+      o_lrun[p] = 0;
+    end else begin
+      o_hrun[p] = 0;
+      o_lrun[p] = fall ? 1 : min_int(o_lrun[p] + 1, LONG_AGO);
+    end
+    o_prev[p] = now;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Checker, one step per cycle between clock edges
+  // ---------------------------------------------------------------------------
+  always @(negedge clk) begin
+    logic member_prev[NPH];
+    cyc++;
+    if (!q_rst_n) begin
+      model_reset();
+    end else begin
+      step_master(member_prev);
+      for (int p = 0; p < NPH; p++) begin
+        step_phase(p, member_prev[p]);
+        check_waveform(p, member_prev[p]);
+      end
+      if (q_duty_valid) m_dreg = int'(q_duty);
+    end
+    for (int p = 0; p < NPH; p++) cand[cyc%HIST][p] = rst_n ? clamp_dp(m_dreg, int'(trim[p])) : 0;
+
+    q_rst_n       = rst_n;
+    q_cfg         = cfg;
+    q_duty_valid  = duty_valid;
+    q_duty        = duty;
+    q_fast        = fast;
+    q_ss_skip     = ss_skip;
+    q_skip_mode   = cfg.skip_en || (loop_state == LOOP_SS);
+    q_switching   = switching;
+    q_slot        = slot;
+    q_n_switching = n_switching;
+    q_drive_ok    = drive_ok;
+    q_truncate    = truncate;
+    q_oc_hold     = oc_hold;
+    q_force_low   = force_low;
+    q_zc          = zc;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  // Probabilities are per cycle in units of 1/65536
+  int k_set_change;
+  int k_empty_set;
+  int k_period_change;
+  int k_duty_max;
+  int k_duty_min;
+  int k_trim;
+  int k_trim_change;
+  int k_drop;
+  int k_oc;
+  int k_oc_split;
+  int k_force;
+  int k_fast;
+  int k_fast_len;
+  int k_zc;
+  int k_ss_toggle;
+  int k_skip_toggle;
+  int k_mode_ss;
+
+  int drop_left       [NPH];
+  int oc_left         [NPH];
+  int force_left      [NPH];
+  int fast_left;
+  int duty_timer;
+
+  function automatic bit chance(int k);
+    return $urandom_range(65535) < k;
+  endfunction
+
+  task automatic new_switching_set();
+    logic [NPH-1:0] set;
+    int rank;
+    set = NPH'($urandom);
+    if (chance(k_empty_set)) set = '0;
+    else if (set == '0) set[$urandom_range(NPH-1)] = 1'b1;
+    rank = 0;
+    for (int p = 0; p < NPH; p++) begin
+      slot[p] = set[p] ? PH_IDX_W'(rank) : '0;
+      if (set[p]) rank++;
+    end
+    switching   = set;
+    n_switching = PH_CNT_W'(rank);
+  endtask
+
+  task automatic drive_inputs(int step);
+    // Duty command, one update every 36 cycles
+    duty_valid = 1'b0;
+    duty       = duty_t'($urandom);
+    if (duty_timer == 0) begin
+      duty_valid = 1'b1;
+      duty       = duty_t'($urandom_range(k_duty_max, k_duty_min));
+      duty_timer = 35;
+    end else begin
+      duty_timer--;
+    end
+
+    for (int p = 0; p < NPH; p++) begin
+      if (chance(k_trim_change)) trim[p] = trim_t'(int'($urandom_range(2 * k_trim)) - k_trim);
+    end
+
+    if (chance(k_set_change)) new_switching_set();
+    if (chance(k_period_change)) begin
+      cfg.period = chance(16384) ? period_t'(chance(32768) ? PERIOD_MIN : PERIOD_MAX) :
+          period_t'($urandom_range(PERIOD_MAX, PERIOD_MIN));
+    end
+
+    // Drive withdrawal and forced low, per phase
+    for (int p = 0; p < NPH; p++) begin
+      if ((drop_left[p] == 0) && chance(k_drop)) drop_left[p] = $urandom_range(200, 1);
+      if ((force_left[p] == 0) && chance(k_force)) force_left[p] = $urandom_range(300, 1);
+      drive_ok[p]  = (drop_left[p] == 0) && (force_left[p] == 0 || chance(16384));
+      force_low[p] = (force_left[p] != 0);
+      if (drop_left[p] != 0) drop_left[p]--;
+      if (force_left[p] != 0) force_left[p]--;
+    end
+
+    // Overcurrent, updated at the phase's IMON strobe every 8 cycles
+    for (int p = 0; p < NPH; p++) begin
+      if ((step % 8) == p) begin
+        if ((oc_left[p] == 0) && chance(k_oc)) oc_left[p] = $urandom_range(6, 1);
+        oc_hold[p]  = (oc_left[p] != 0);
+        truncate[p] = oc_hold[p];
+        if (chance(k_oc_split)) truncate[p] = !truncate[p];
+        if (oc_left[p] != 0) oc_left[p]--;
+      end
+    end
+
+    // Fast path windows
+    if ((fast_left == 0) && chance(k_fast)) fast_left = $urandom_range(k_fast_len, 1);
+    fast = (fast_left != 0);
+    if (fast_left != 0) fast_left--;
+
+    for (int p = 0; p < NPH; p++) zc[p] = chance(k_zc);
+    if (chance(k_ss_toggle)) ss_skip = !ss_skip;
+    if (chance(k_skip_toggle)) cfg.skip_en = !cfg.skip_en;
+    loop_state = (k_mode_ss != 0) ? LOOP_SS : LOOP_CLOSED;
+  endtask
+
+  task automatic knobs_quiet();
+    k_set_change    = 0;
+    k_empty_set     = 0;
+    k_period_change = 0;
+    k_duty_max      = 20000;
+    k_duty_min      = 20000;
+    k_trim          = 0;
+    k_trim_change   = 0;
+    k_drop          = 0;
+    k_oc            = 0;
+    k_oc_split      = 0;
+    k_force         = 0;
+    k_fast          = 0;
+    k_fast_len      = 1;
+    k_zc            = 0;
+    k_ss_toggle     = 0;
+    k_skip_toggle   = 0;
+    k_mode_ss       = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+  task automatic run_scenario(string name, int cycles, int min_on, int min_off, logic skip_en,
+                              period_t per, int need[$]);
+    int errors;
+    int missing;
+    #1;
+    for (int c = 0; c < E_N; c++) err_count[c] = 0;
+    for (int c = 0; c < C_N; c++) cover_count[c] = 0;
+
+    rst_n       = 1'b0;
+    cfg         = '0;
+    cfg.period  = per;
+    cfg.min_on  = MINT_W'(min_on);
+    cfg.min_off = MINT_W'(min_off);
+    cfg.skip_en = skip_en;
+    duty_valid  = 1'b0;
+    duty        = '0;
+    fast        = 1'b0;
+    ss_skip     = 1'b0;
+    loop_state  = LOOP_CLOSED;
+    drive_ok    = '1;
+    truncate    = '0;
+    oc_hold     = '0;
+    force_low   = '0;
+    zc          = '0;
+    trim        = '0;
+    fast_left   = 0;
+    duty_timer  = 0;
+    for (int p = 0; p < NPH; p++) begin
+      drop_left[p]  = 0;
+      oc_left[p]    = 0;
+      force_left[p] = 0;
+    end
+    new_switching_set();
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    for (int step = 0; step < cycles; step++) begin
+      @(posedge clk);
+      #1 drive_inputs(step);
+    end
+    repeat (2) @(posedge clk);
+
+    errors = 0;
+    for (int c = 0; c < E_N; c++) begin
+      if (err_count[c] != 0) $display("  %s: %0d errors", check_name[c], err_count[c]);
+      errors += err_count[c];
+    end
+    missing = 0;
+    foreach (need[i]) begin
+      if (cover_count[need[i]] == 0) begin
+        $display("  %s: never exercised", cover_name[need[i]]);
+        missing++;
+      end
+    end
+    $write("%s:", name);
+    for (int c = 0; c < C_N; c++)
+      if (cover_count[c] != 0) $write(" %s %0d,", cover_name[c], cover_count[c]);
+    $display("");
+    if ((errors == 0) && (missing == 0)) begin
+      $display("PASS %s", name);
+      passed++;
+    end else begin
+      $display("FAIL %s: %0d errors, %0d items not exercised", name, errors, missing);
+      failed++;
+    end
+  endtask
+
+  initial begin
+    int seed_cycles;
+    passed = 0;
+    failed = 0;
+    cyc    = 0;
+    q_rst_n = 1'b0;
+    rst_n  = 1'b0;
+    seed_cycles = 40000;
+    if ($value$plusargs("cycles=%d", seed_cycles)) $display("cycles per scenario %0d", seed_cycles);
+
+    // Fixed set, fixed duty: offsets, on-counts and dither
+    knobs_quiet();
+    k_duty_max = 23200;
+    k_duty_min = 23200;
+    run_scenario("steady", seed_cycles / 4, 11, 18, 1'b0, 10'd360, '{C_START, C_CARRY});
+
+    // Re-spacing: set, N and P change at any cycle, duty and trims move
+    knobs_quiet();
+    k_set_change    = 150;
+    k_period_change = 120;
+    k_duty_max      = 60000;
+    k_duty_min      = 2000;
+    k_trim          = 3000;
+    k_trim_change   = 200;
+    run_scenario("respacing", seed_cycles, 11, 18, 1'b0, 10'd500,
+                 '{C_START, C_CARRY, C_N_CHANGE, C_P_CHANGE, C_SPAN_CHANGE, C_WAIT});
+
+    // Limits: raise, cap and Dp clamps with long minimum times
+    knobs_quiet();
+    k_set_change    = 40;
+    k_period_change = 60;
+    k_duty_max      = 65535;
+    k_duty_min      = 0;
+    k_trim          = 32767;
+    k_trim_change   = 300;
+    run_scenario("limits", seed_cycles, 60, 200, 1'b0, 10'd360,
+                 '{C_RAISE, C_CAP, C_CLAMP_LOW, C_CLAMP_HIGH, C_WAIT});
+
+    // Skip mode with diode emulation and zero-cross pulses
+    knobs_quiet();
+    k_set_change    = 30;
+    k_period_change = 30;
+    k_duty_max      = 4000;
+    k_duty_min      = 0;
+    k_trim          = 1500;
+    k_trim_change   = 200;
+    k_zc            = 150;
+    run_scenario("skip", seed_cycles, 20, 18, 1'b1, 10'd400,
+                 '{C_START, C_SKIP_SHORT, C_ZC_TRI, C_SKIP_TRI, C_CARRY});
+
+    // Soft start: skip mode from the loop state and soft-start skips
+    knobs_quiet();
+    k_duty_max  = 9000;
+    k_duty_min  = 0;
+    k_zc        = 1500;
+    k_ss_toggle = 80;
+    k_mode_ss   = 1;
+    run_scenario("soft-start", seed_cycles / 2, 11, 18, 1'b0, 10'd360,
+                 '{C_SKIP_SS, C_SKIP_SHORT, C_ZC_TRI});
+
+    // Truncation and overcurrent skips
+    knobs_quiet();
+    k_set_change  = 20;
+    k_duty_max    = 50000;
+    k_duty_min    = 15000;
+    k_oc          = 8000;
+    k_skip_toggle = 20;
+    k_zc          = 1000;
+    run_scenario("truncation", seed_cycles, 11, 18, 1'b0, 10'd600, '{C_TRUNC, C_SKIP_OC});
+
+    // Fast override with overcurrent during it
+    knobs_quiet();
+    k_set_change  = 20;
+    k_duty_max    = 30000;
+    k_duty_min    = 5000;
+    k_fast        = 150;
+    k_fast_len    = 400;
+    k_oc          = 3000;
+    k_skip_toggle = 20;
+    k_zc          = 1000;
+    run_scenario("fast", seed_cycles, 11, 18, 1'b0, 10'd450,
+                 '{C_FAST_RISE, C_FAST_BLOCKED, C_FAST_END, C_TRUNC});
+
+    // Drive withdrawal and forced low
+    knobs_quiet();
+    k_set_change = 20;
+    k_duty_max   = 40000;
+    k_duty_min   = 10000;
+    k_drop       = 40;
+    k_force      = 15;
+    run_scenario("drive", seed_cycles, 30, 25, 1'b0, 10'd700, '{C_WITHDRAWN, C_FORCE_LOW, C_START});
+
+    // Everything at once, truncate and hold not always equal
+    knobs_quiet();
+    k_set_change    = 80;
+    k_empty_set     = 6000;
+    k_period_change = 60;
+    k_duty_max      = 65535;
+    k_duty_min      = 0;
+    k_trim          = 6000;
+    k_trim_change   = 200;
+    k_drop          = 10;
+    k_oc            = 2000;
+    k_oc_split      = 3000;
+    k_force         = 5;
+    k_fast          = 60;
+    k_fast_len      = 200;
+    k_zc            = 1500;
+    k_ss_toggle     = 40;
+    k_skip_toggle   = 40;
+    run_scenario("mixed", 2 * seed_cycles, 15, 22, 1'b0, 10'd360,
+                 '{C_START, C_TRUNC, C_FAST_RISE, C_N_CHANGE, C_P_CHANGE, C_ZC_TRI});
+
+    if (failed != 0) $fatal(1, "%0d passed, %0d failed", passed, failed);
+    $display("%0d passed, %0d failed", passed, failed);
+    running = 1'b0;
+  end
+
+endmodule
