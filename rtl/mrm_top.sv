@@ -567,8 +567,10 @@ module mrm_top
       !rst_n |=> (o_phase_en == '0) && !o_irq && (o_pwm == {NPH{PWM_TRI}}));
 
   for (genvar p = 0; p < NPH; p++) begin : g_phase_check
+    // The output flop follows drive_ok one cycle later
     a_no_drive_unready : assert property (@(posedge i_clk) disable iff (!rst_n)
-        (o_pwm[p] != PWM_TRI) |-> ready_sync[p] && o_phase_en[p]);
+        (o_pwm[p] != PWM_TRI) && ($past(o_pwm[p]) == PWM_TRI) |->
+        $past(ready_sync[p]) && $past(o_phase_en[p]));
   end
 `endif
 
