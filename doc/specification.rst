@@ -532,9 +532,12 @@ a zero accumulator and trim. The trims change only at a balance update.
 ----------------------------
 
 The master counter runs from 0 to P - 1 and ``o_wrap`` is high in the cycle
-in which it is zero. In that cycle the DPWM takes the period register, the
-switching set, the slots and the switching count N, and keeps them for the
-master period. The start offset of slot j is
+in which it is zero. The switching set, the slots and the switching count N
+are taken at the edge into that cycle and kept for the master period. The
+period register is sampled 32 counts before the wrap, limited to 360 to 900,
+and applied at the wrap, so that the phase in slot 0 starts with an on-count
+computed from the new P. A PERIOD write in those last 32 counts takes effect
+one master period later. The start offset of slot j is
 
 ``offset(j) = floor((2 * j * P + N) / (2 * N))``
 
@@ -546,11 +549,16 @@ over the whole range. Each offset is known before the master count reaches it.
 ----------------
 
 A switching phase starts a period when the master count equals the offset of
-its slot, provided that its drive is allowed (``i_drive_ok``) and that at
+its slot, provided that its drive is allowed (``i_drive_ok``), that it is not
+HIGH, that at least MIN_OFF counts have passed since it left HIGH, and that at
 least its last on-count plus MIN_OFF counts have passed since its last period
-start. Otherwise it waits for the next occurrence of its offset. Re-spacing
-and a change of period therefore never shorten a pulse, and lengthen at most
-one off time per phase by at most one period. ``o_period_start[p]`` pulses in
+start. Otherwise it waits for the next occurrence of its offset. The period
+start and the first HIGH cycle fall in the cycle in which the master count
+equals the offset. Re-spacing and a change of period therefore never shorten
+a pulse. They lengthen at most one off time per phase, by at most one period
+when the last on-count plus MIN_OFF fits in the new period, and otherwise by
+as many periods as it takes. A phase that leaves the switching set finishes
+its pulse, stays LOW for MIN_OFF counts and then goes TRI. ``o_period_start[p]`` pulses in
 the cycle of each period start, skipped periods included.
 
 9.3 On-count and dither
@@ -584,7 +592,10 @@ start (section 9.5).
 From its period start a phase is HIGH for the on-count and LOW for the rest of
 the period. In skip mode it drives LOW for at least MIN_OFF counts after a
 pulse, then stays LOW until a zero-cross pulse of its own (``i_zc[p]``), and
-then TRI until its next period start. A skipped period is TRI throughout in
+then TRI until its next period start. A zero-cross pulse counts from the first
+cycle after the pulse, also inside MIN_OFF. Skip mode is read in every
+cycle. After a withdrawn drive a phase stays TRI until its next period start
+or an override pulse. A skipped period is TRI throughout in
 skip mode and LOW throughout otherwise.
 
 9.5 Truncation
@@ -594,15 +605,20 @@ While ``i_truncate[p]`` is high a HIGH pulse ends as soon as it has lasted
 MIN_ON counts. The phase then stays LOW, or follows the skip-mode rule, until
 its next period start, and the fast path cannot drive it HIGH again in that
 period. A period whose start finds ``i_oc_hold[p]`` high is skipped.
-``o_truncated[p]`` pulses once for every period that was truncated or skipped
-for overcurrent.
+``o_truncated[p]`` pulses once for every period in which a pulse that had
+reached MIN_ON was ended by ``i_truncate``, or that was skipped for
+overcurrent.
 
 9.6 Fast-path override
 ----------------------
 
-While ``i_fast`` is high every phase whose drive is allowed and that is not
-held for overcurrent goes HIGH as soon as it has been LOW or TRI for MIN_OFF
-counts, and stays HIGH until the override ends or it is truncated. When the
+While ``i_fast`` is high every phase of the switching set whose drive is
+allowed and that is neither held nor truncated for overcurrent goes HIGH as
+soon as it has been LOW or TRI for MIN_OFF counts, and stays HIGH until the
+override ends or it is truncated. A phase that is enabled and ready but not
+yet in the switching set joins at the next master wrap, so it is not driven by
+the override before then. A pulse of the override uses up the current period
+of the phase. When the
 override ends, a HIGH phase stays HIGH until it has lasted MIN_ON counts and
 then goes LOW. Normal periods resume at the next period start that meets
 section 9.2.

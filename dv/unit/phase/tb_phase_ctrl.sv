@@ -4,7 +4,7 @@
 
 `timescale 1ns / 1ps
 
-module tb;
+module tb_phase_ctrl;
   import mrm_pkg::*;
   import mrm_reg_pkg::*;
 

@@ -4,7 +4,7 @@
 
 `timescale 1ns / 1ps
 
-module tb;
+module tb_phase_est;
   import mrm_pkg::*;
 
   localparam int ITOT_MAX = (1 << (ITOT_W - 1)) - 1;
