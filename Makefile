@@ -11,7 +11,7 @@ TESTS     ?= .
 
 include tools/tools.mk
 
-.PHONY: all lint test test-verilator elab synth clean
+.PHONY: all lint test test-verilator elab synth mutants clean
 
 all: lint test elab
 
@@ -30,6 +30,12 @@ test:
 
 test-verilator:
 	SIM_RUN=dv/vl_sim.sh BUILD_DIR=$(CURDIR)/$(BUILD)/test-vl dv/run_tests.sh dv/tests/cases/tests.txt '$(TESTS)'
+
+# ---------------------------------------------------------------------------
+# Mutants: deliberate one-line faults, each run against its test in a copy
+# ---------------------------------------------------------------------------
+mutants:
+	BUILD_DIR=$(CURDIR)/$(BUILD)/mutants dv/mutants/run.sh
 
 # ---------------------------------------------------------------------------
 # Elaboration check

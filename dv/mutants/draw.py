@@ -15,17 +15,19 @@ import re
 import subprocess
 import sys
 
-# Units, their files and the test that is run against a mutant of them
+# Units, their files and the test that is run against a mutant of each file
 UNITS = {
-    "registers": (["rtl/mrm_axil_slave.sv", "rtl/mrm_regfile.sv", "rtl/mrm_timebase.sv"], "top_regs"),
-    "hints": (["rtl/mrm_hint_sched.sv", "rtl/mrm_hint_queue.sv"], "hint_sched"),
-    "sense": (["rtl/mrm_sense_imon.sv", "rtl/mrm_sense_volt.sv"], "sense_imon"),
-    "compensator": (["rtl/mrm_comp.sv", "rtl/mrm_comp_coef.sv", "rtl/mrm_comp_fast.sv"], "comp"),
-    "divider": (["rtl/mrm_div_srt4.sv", "rtl/mrm_div_arb.sv"], "div_srt4"),
-    "phase": (["rtl/mrm_phase_mgr.sv", "rtl/mrm_phase_ctrl.sv", "rtl/mrm_phase_est.sv",
-               "rtl/mrm_phase_balance.sv"], "phase_ctrl"),
-    "dpwm": (["rtl/mrm_dpwm.sv", "rtl/mrm_dpwm_chan.sv"], "dpwm"),
-    "protection": (["rtl/mrm_protect.sv"], "protect"),
+    "registers": [("rtl/mrm_axil_slave.sv", "top_regs"), ("rtl/mrm_regfile.sv", "top_regs"),
+                  ("rtl/mrm_timebase.sv", "top_regs")],
+    "hints": [("rtl/mrm_hint_sched.sv", "hint_sched"), ("rtl/mrm_hint_queue.sv", "hint_sched")],
+    "sense": [("rtl/mrm_sense_imon.sv", "sense_imon"), ("rtl/mrm_sense_volt.sv", "sense_volt")],
+    "compensator": [("rtl/mrm_comp.sv", "comp"), ("rtl/mrm_comp_coef.sv", "comp"),
+                    ("rtl/mrm_comp_fast.sv", "comp")],
+    "divider": [("rtl/mrm_div_srt4.sv", "div_srt4"), ("rtl/mrm_div_arb.sv", "div_arb")],
+    "phase": [("rtl/mrm_phase_mgr.sv", "phase_ctrl"), ("rtl/mrm_phase_ctrl.sv", "phase_ctrl"),
+              ("rtl/mrm_phase_est.sv", "phase_est"), ("rtl/mrm_phase_balance.sv", "phase_balance")],
+    "dpwm": [("rtl/mrm_dpwm.sv", "dpwm"), ("rtl/mrm_dpwm_chan.sv", "dpwm")],
+    "protection": [("rtl/mrm_protect.sv", "protect")],
 }
 
 # Fixed operator list: (name, pattern, replacement), first match wins
@@ -33,7 +35,7 @@ OPERATORS = [
     ("eq-to-ne", r"==", "!="),
     ("ne-to-eq", r"!=", "=="),
     ("ge-to-gt", r">=", ">"),
-    ("le-to-lt", r"(?<![<])<=(?=\s*[^;]*[?)&|])", "<"),
+    ("le-to-lt", r"(?<![<])<=", "<"),
     ("and-to-or", r"&&", "||"),
     ("or-to-and", r"\|\|", "&&"),
     ("gt-to-ge", r"(?<![->])>(?![>=])", ">="),
@@ -48,7 +50,7 @@ OPERATORS = [
     ("zero-to-one", r"1'b0", "1'b1"),
 ]
 
-CONTROL = re.compile(r"\b(if|case|else)\b|==|!=|&&|\|\||state|_q\b|valid|ready|done|busy|en\b")
+# A line is datapath logic when its expression computes with arithmetic or shifts
 DATA = re.compile(r"[+\-*]|>>>|<<|>>")
 
 
@@ -67,13 +69,40 @@ def logic_lines(path):
     return out
 
 
+def expression(text):
+    """The part of a line right of its assignment, or the whole condition."""
+    code = text.split("//")[0]
+    match = re.match(r"^\s*(?:assign\s+)?[\w.\[\]:+\-' ]+?\s*(?:<=|=)(?!=)(.*)$", code)
+    if match and not re.match(r"\s*(if|else|case)\b", code):
+        code = match.group(1)
+    return re.sub(r"\[[^\[\]]*\]", "", code)
+
+
 def fault(text):
+    """First operator that applies to the expression part of a line.
+
+    The target of an assignment and the contents of index brackets are left
+    alone, so that a fault changes a value and not the shape of the code.
+    """
     code, _, comment = text.partition("//")
+    match = re.match(r"^(\s*(?:assign\s+)?[\w.\[\]:+\-' ]+?\s*(?:<=|=)(?!=))(.*)$", code)
+    if match and not re.match(r"\s*(if|else|case)\b", code):
+        head, body = match.group(1), match.group(2)
+    else:
+        head, body = "", code
+    masked = []
+
+    def mask(found):
+        masked.append(found.group(0))
+        return f"\x00{len(masked) - 1}\x00"
+
+    hidden = re.sub(r"\[[^\[\]]*\]", mask, body)
     for name, pattern, replacement in OPERATORS:
-        if re.search(pattern, code):
-            new = re.sub(pattern, replacement, code, count=1)
-            if new != code:
-                return name, new + (("//" + comment) if comment else "")
+        if re.search(pattern, hidden):
+            changed = re.sub(pattern, replacement, hidden, count=1)
+            if changed != hidden:
+                restored = re.sub(r"\x00(\d+)\x00", lambda m: masked[int(m.group(1))], changed)
+                return name, head + restored + (("//" + comment) if comment else "")
     return None
 
 
@@ -89,8 +118,8 @@ def shuf(items, seed):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
-    parser.add_argument("--units", nargs="+", required=True)
-    parser.add_argument("--per-unit", type=int, required=True)
+    parser.add_argument("--draw", nargs="+", required=True,
+                        help="UNIT:COUNT:CONTROL, the lines to draw and how many of them are control")
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
 
@@ -107,8 +136,10 @@ def main():
     next_id = len(rows) + 1
 
     new_rows = []
-    for unit in args.units:
-        files, test = UNITS[unit]
+    for item in args.draw:
+        unit, count, want_control = item.split(":")
+        count, want_control = int(count), int(want_control)
+        files = dict(UNITS[unit])
         candidates = {"control": [], "data": []}
         for path in files:
             if not os.path.exists(path):
@@ -116,20 +147,19 @@ def main():
             for number, text in logic_lines(path):
                 if (path, str(number)) in taken or fault(text) is None:
                     continue
-                kind = "control" if CONTROL.search(text) and not DATA.search(text.split("<=")[-1]) else "data"
+                kind = "data" if DATA.search(expression(text)) else "control"
                 candidates[kind].append(f"{path}:{number}")
-        want_control = (args.per_unit + 1) // 2
         picks = []
-        for kind, count in (("control", want_control), ("data", args.per_unit - want_control)):
-            drawn = shuf(candidates[kind], args.seed)[:count]
-            picks += [(kind, item) for item in drawn]
-        for kind, item in picks:
-            path, number = item.rsplit(":", 1)
+        for kind, wanted in (("control", want_control), ("data", count - want_control)):
+            drawn = shuf(candidates[kind], args.seed)[:wanted]
+            picks += [(kind, line) for line in drawn]
+        for kind, line in picks:
+            path, number = line.rsplit(":", 1)
             with open(path) as handle:
                 text = handle.read().split("\n")[int(number) - 1]
             name, new = fault(text)
             new_rows.append("\t".join([f"M{next_id:02d}", unit, path, number, kind, name,
-                                       text.strip(), new.strip(), test]))
+                                       text.strip(), new.strip(), files[path]]))
             next_id += 1
 
     with open(args.table, "w") as handle:

@@ -22,21 +22,30 @@ run_row() {
   rm -rf "$tree"
   mkdir -p "$tree"
   (cd "$root" && tar cf - rtl dv tools Makefile) | (cd "$tree" && tar xf -)
-  local current
-  current=$(sed -n "${line}p" "$tree/$file" | sed 's/^[[:space:]]*//; s/[[:space:]]*$//')
-  if [[ $current != "$old" ]]; then
+  # The row's text is looked for at its line first, then as a unique line of the file
+  local target
+  target=$(python3 - "$tree/$file" "$line" "$old" <<'PY'
+import sys
+path, line, old = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+text = [l.strip() for l in open(path).read().split("\n")]
+if line <= len(text) and text[line - 1] == old:
+    print(line)
+elif text.count(old) == 1:
+    print(text.index(old) + 1)
+PY
+)
+  if [[ -z $target ]]; then
     echo "GONE $id $unit $file:$line line changed" >> "$build/results.txt"
     return
   fi
-  python3 - "$tree/$file" "$line" "$new" <<'PY'
+  python3 - "$tree/$file" "$target" "$new" <<'PY'
 import sys
 path, line, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
 text = open(path).read().split("\n")
 indent = text[line - 1][:len(text[line - 1]) - len(text[line - 1].lstrip())]
 text[line - 1] = indent + new
 open(path, "w").write("\n".join(text))
-PY
-  if (cd "$tree" && JOBS=1 BUILD_DIR="$tree/build" dv/run_tests.sh dv/tests/cases/tests.txt "^$test\$" > "$tree/run.log" 2>&1); then
+PY  if (cd "$tree" && JOBS=1 BUILD_DIR="$tree/build" dv/run_tests.sh dv/tests/cases/tests.txt "^$test\$" > "$tree/run.log" 2>&1); then
     echo "LIVE $id $unit $test" >> "$build/results.txt"
   elif grep -qE '^FAIL .* rc=124 ' "$tree/build/results.txt" 2> /dev/null ||
     grep -qE '(^[^ ]+:[0-9]+:[0-9:]* error:|^%Error)' "$tree/build/$test.log" 2> /dev/null; then
