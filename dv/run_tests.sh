@@ -46,8 +46,9 @@ run_one() {
 export -f run_one
 export build sim
 
-grep -vE '^\s*(#|$)' "$list" | grep -E "^\S*($pattern)" |
-  xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$build/results.txt"
+# The pattern is matched against the test name alone
+grep -vE '^\s*(#|$)' "$list" | awk -v pattern="$pattern" '$1 ~ pattern' |
+  xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$build/results.txt"
 
 pass=$(grep -c '^PASS' "$build/results.txt")
 fail=0

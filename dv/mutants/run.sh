@@ -8,65 +8,60 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 build=${BUILD_DIR:-$root/build/mutants}
+jobs=${JOBS:-$(nproc)}
 units=("$@")
 if [[ ${#units[@]} -eq 0 ]]; then
   mapfile -t units < <(grep -vE '^\s*(#|$)' "$root/dv/mutants/ci_units.txt" | awk '{print $1}')
 fi
 
+rm -rf "$build"
 mkdir -p "$build"
-: > "$build/results.txt"
 
+# One mutant: copy the tree, apply the fault, run the row's test
 run_row() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
   local tree=$build/$id
-  rm -rf "$tree"
   mkdir -p "$tree"
   (cd "$root" && tar cf - rtl dv tools Makefile) | (cd "$tree" && tar xf -)
-  # The row's text is looked for at its line first, then as a unique line of the file
-  local target
-  target=$(python3 - "$tree/$file" "$line" "$old" <<'PY'
-import sys
-path, line, old = sys.argv[1], int(sys.argv[2]), sys.argv[3]
-text = [l.strip() for l in open(path).read().split("\n")]
-if line <= len(text) and text[line - 1] == old:
-    print(line)
-elif text.count(old) == 1:
-    print(text.index(old) + 1)
-PY
-)
-  if [[ -z $target ]]; then
-    echo "GONE $id $unit $file:$line line changed" >> "$build/results.txt"
+  if ! python3 "$root/dv/mutants/apply.py" "$tree/$file" "$line" "$old" "$new"; then
+    echo "GONE  $id $unit $file:$line line changed"
     return
   fi
-  python3 - "$tree/$file" "$target" "$new" <<'PY'
-import sys
-path, line, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
-text = open(path).read().split("\n")
-indent = text[line - 1][:len(text[line - 1]) - len(text[line - 1].lstrip())]
-text[line - 1] = indent + new
-open(path, "w").write("\n".join(text))
-PY  if (cd "$tree" && JOBS=1 BUILD_DIR="$tree/build" dv/run_tests.sh dv/tests/cases/tests.txt "^$test\$" > "$tree/run.log" 2>&1); then
-    echo "LIVE $id $unit $test" >> "$build/results.txt"
+  (cd "$tree" && JOBS=1 BUILD_DIR="$tree/build" dv/run_tests.sh dv/tests/cases/tests.txt "^$test\$" > "$tree/run.log" 2>&1)
+  local rc=$?
+  # A test that did not run, or ran without a verdict line, decides nothing
+  if ! grep -qE "^(PASS|FAIL) +$test " "$tree/build/results.txt" 2> /dev/null; then
+    echo "ERROR $id $unit $test did not run"
+  elif [[ $rc -eq 0 ]]; then
+    echo "LIVE  $id $unit $test"
   elif grep -qE '^FAIL .* rc=124 ' "$tree/build/results.txt" 2> /dev/null ||
     grep -qE '(^[^ ]+:[0-9]+:[0-9:]* error:|^%Error)' "$tree/build/$test.log" 2> /dev/null; then
-    echo "ERROR $id $unit $test (build error or time-out, not a kill)" >> "$build/results.txt"
+    echo "ERROR $id $unit $test build error or time-out, not a kill"
   else
-    echo "KILL $id $unit $test" >> "$build/results.txt"
+    echo "KILL  $id $unit $test"
   fi
 }
+export -f run_row
+export build root
 
-while IFS=$'\t' read -r id unit file line kind operator old new test; do
-  [[ $id == id ]] && continue
+awk -F '\t' 'NR > 1' "$table" | while IFS=$'\t' read -r id unit file line kind operator old new test; do
   for selected in "${units[@]}"; do
     if [[ $selected == "$unit" ]]; then
-      run_row "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
+      printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
     fi
   done
-done < "$table"
+done | xargs -0 -n 7 -P "$jobs" bash -c 'run_row "$@"' _ | sort > "$build/results.txt"
 
-sort "$build/results.txt"
+cat "$build/results.txt"
+total=$(wc -l < "$build/results.txt")
 killed=$(grep -c '^KILL' "$build/results.txt")
-others=$(grep -vc '^KILL' "$build/results.txt")
-waived=$(grep -vE '^\s*(#|$)' "$root/dv/mutants/waivers.txt" 2> /dev/null | awk '{print $1}' | while read -r id; do grep -q "^LIVE $id " "$build/results.txt" && echo "$id"; done | wc -l)
-echo "$((killed + waived)) passed, $((others - waived)) failed"
-[[ $((others - waived)) -eq 0 ]]
+waived=0
+while read -r id _; do
+  grep -q "^LIVE  $id " "$build/results.txt" && waived=$((waived + 1))
+done < <(grep -vE '^\s*(#|$)' "$root/dv/mutants/waivers.txt")
+if [[ $total -eq 0 ]]; then
+  echo "no mutant selected"
+  exit 1
+fi
+echo "$((killed + waived)) passed, $((total - killed - waived)) failed"
+[[ $((total - killed - waived)) -eq 0 ]]
