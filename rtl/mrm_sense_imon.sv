@@ -314,21 +314,23 @@ module mrm_sense_imon
     else $error("mrm_sense_imon: round robin needs NPH equal to 2**PH_IDX_W");
   end
 
+  // Antecedents hold the sampled reset, because an attempt that starts at the
+  // release edge would otherwise see inputs the unit ignored in reset
   a_zc_with_sample :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_zc != '0) |-> o_cal_valid && (o_zc == (NPH'(1) << o_cal_phase)));
 
   a_itot_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wrap |-> ##2 o_itot_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_wrap |-> ##2 o_itot_valid);
 
   for (genvar p = 0; p < NPH; p++) begin : g_phase_check
     a_imon_spacing :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_imon_valid[p] |=> !i_imon_valid[p] [* (NPH - 1)]);
+        i_rst_n && i_imon_valid[p] |=> !i_imon_valid[p] [* (NPH - 1)]);
 
     a_taken_in_time :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_imon_valid[p] |=> ##[0:NPH-1] (take && (turn_r == PH_IDX_W'(p))));
+        i_rst_n && i_imon_valid[p] |=> ##[0:NPH-1] (take && (turn_r == PH_IDX_W'(p))));
   end
 `endif
 
