@@ -20,7 +20,7 @@ all: lint test elab
 # ---------------------------------------------------------------------------
 lint:
 	verilator --lint-only -Wall --top-module mrm_top rtl/lint_waivers.vlt -f $(RTL_F)
-	slang --top mrm_top -Weverything -f $(RTL_F)
+	slang --top mrm_top -Werror -f $(RTL_F)
 
 # ---------------------------------------------------------------------------
 # Tests: unit benches and top-level tests, in parallel
