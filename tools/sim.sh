@@ -3,6 +3,7 @@
 # sim.sh : compile and run one simulation in the team simulator
 # =============================================================================
 # usage: tools/sim.sh TOP BUILD_DIR SEED SOURCES... [+PLUSARGS...]
+# The plusarg +random_init starts every flop of mrm_top from a random value.
 set -euo pipefail
 
 top=$1
@@ -10,5 +11,14 @@ build=$2
 seed=$3
 shift 3
 
+options=()
+words=()
+for word in "$@"; do
+  case $word in
+    +random_init) options+=("--two-state=random:$seed" "--two-state-module" "mrm_top") ;;
+    *) words+=("$word") ;;
+  esac
+done
+
 mkdir -p "$build"
-exec poppy sim --top "$top" --seed "$seed" --cache "$build/cache" "$@"
+exec poppy sim --top "$top" --seed "$seed" --cache "$build/cache" "${options[@]}" "${words[@]}"
