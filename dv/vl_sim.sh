@@ -3,6 +3,7 @@
 # vl_sim.sh : compile and run one simulation in Verilator
 # =============================================================================
 # usage: dv/vl_sim.sh TOP BUILD_DIR SEED SOURCES... [+PLUSARGS...]
+# Every run starts from random flop values, so +random_init needs nothing more.
 set -euo pipefail
 
 top=$1
@@ -14,6 +15,7 @@ sources=()
 plusargs=()
 for word in "$@"; do
   case $word in
+    +random_init) ;;
     +*) plusargs+=("$word") ;;
     *) sources+=("$word") ;;
   esac
