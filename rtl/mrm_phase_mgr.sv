@@ -272,19 +272,26 @@ module mrm_phase_mgr
 `ifndef SYNTHESIS
   a_n8_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      n8_r <= N8_W'(NPH * WEIGHT_FULL) && n8_r >= N8_W'(n_switching_r));
+      n8_r <= N8_W'(WEIGHT_FULL) * N8_W'(n_switching_r));
   a_count_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) n_switching_r == PH_CNT_W'($countones(
       o_switching
   )));
   a_bank_change :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bank_change == (n_switching_r != $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_bank_change == ((n_switching_r != $past(
       n_switching_r
-  )));
+  )) || (o_bank != $past(
+      o_bank
+  ))));
+
+  // The per-rank view is one register behind the rank map
   a_rank_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
       rank_on_full_r
-  ) <= usable_count_r);
+  ) <= $past(
+      usable_count_r
+  ));
 `endif
 
 endmodule
