@@ -52,9 +52,24 @@ awk -F '\t' 'NR > 1' "$table" | while IFS=$'\t' read -r id unit file line kind o
   done
 done | xargs -0 -n 7 -P "$jobs" bash -c 'run_row "$@"' _ | sort > "$build/results.txt"
 
+# A survivor passes only if the equivalence proofs, run now with their
+# controls, prove it equal to the design
+live=$(awk '$1 == "LIVE" {print $2}' "$build/results.txt")
+proved=""
+if [[ -n $live ]] && grep -qwF -f <(echo "$live") <(awk -F '\t' 'NR > 1 {print $1}' "$root/dv/mutants/equivalence/proofs.tsv"); then
+  if BUILD_DIR="$build/equivalence" "$root/dv/mutants/equivalence/run.sh" > "$build/equivalence.log" 2>&1; then
+    proved=$(awk '$1 == "OK" && $NF == "equivalent" {print $2}' "$build/equivalence/results.txt")
+  else
+    echo "equivalence proofs failed, see $build/equivalence.log"
+  fi
+fi
+for id in $proved; do
+  sed -i "s/^LIVE  $id /EQUIV $id /" "$build/results.txt"
+done
+
 cat "$build/results.txt"
 total=$(wc -l < "$build/results.txt")
-killed=$(grep -c '^KILL' "$build/results.txt")
+killed=$(grep -cE '^(KILL|EQUIV)' "$build/results.txt")
 waived=0
 while read -r id _; do
   grep -q "^LIVE  $id " "$build/results.txt" && waived=$((waived + 1))

@@ -206,9 +206,17 @@ module tb_div_arb;
   // ---------------------------------------------------------------------------
   // Directed cases
   // ---------------------------------------------------------------------------
+  // Called with reset still low, after several reset edges
+  task automatic case_in_reset();
+    check(ff_stale && ff == '0 && share == '0 && !ff_valid && !share_valid,
+          "outputs while in reset");
+  endtask
+
   task automatic case_reset_and_uv();
     longint none[$];
     none = {};
+    check(ff_seen.size() == 0 && share_seen.size() == 0,
+          "no strobe in the first cycle after reset");
     check(ff_stale && ff == '0 && share == '0 && !ff_valid && !share_valid, "reset values");
     clear_seen();
     put_vin(2400 * 16);
@@ -532,6 +540,7 @@ module tb_div_arb;
     itot       = '0;
     n8         = '0;
     step(4);
+    case_in_reset();
     rst_n = 1'b1;
     step();
 
