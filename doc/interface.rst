@@ -75,7 +75,8 @@ the behaviour at the ports is the following.
   at which ``i_rst_n`` is low.
 * ``o_irq`` is low from the first edge at which ``i_rst_n`` is low.
 
-The registers take their reset values. The time base restarts from zero, the
+The registers take their reset values, and the telemetry registers read zero
+(FF and SHARE included) until the units write them. The time base restarts from zero, the
 hint table and the event log are empty, every cause is clear and RAIL_EN is
 clear. An AXI request that is valid in the first cycle after the internal
 reset is released is accepted in that cycle.

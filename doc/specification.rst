@@ -522,8 +522,12 @@ every ON phase. The trim of an ON phase is
 
 where ``pterm = (BAL_KP * err) >>> 10`` for an integrating phase and zero for
 a frozen one. A phase in RAMP_IN or RAMP_OUT holds its accumulator and has
-``trim = clamp(tacc >>> 8, -BAL_LIM, BAL_LIM)``. A phase in any other state has
-a zero accumulator and trim. The trims change only at a balance update.
+``trim = clamp(tacc >>> 8, -BAL_LIM, BAL_LIM)``. The trims of switching phases
+change only at a balance update, all together, at most 32 cycles after
+``i_share_valid``. A phase that leaves the switching states has its
+accumulator and trim cleared within two cycles. A truncation in the cycle
+before ``i_share_valid`` counts for that update, and ``i_fast`` is taken in the
+cycle of ``i_share_valid``.
 
 9 DPWM
 ======
