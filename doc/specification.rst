@@ -702,10 +702,19 @@ PREFETCH_EN empties the table, logging CANCELLED for each QUEUED hint and
 RELEASED for each FIRED one.
 
 The event log holds 32 events and is read by popping HINT_EVENT. It keeps one
-entry in reserve for the outcome of every live hint, and a push is refused
-unless an entry beyond those is free, so no outcome is ever lost. RELEASED and
-CANCEL_MISS events that find the log full are dropped and counted in
-HINT_DROPS.
+entry in reserve for every live hint whose outcome is not yet logged, and a
+push is refused (NO_LOG) unless the logged events plus those reserved entries
+are fewer than 32, so no outcome is ever lost. A RELEASED or CANCEL_MISS event
+that would take a reserved entry is dropped and counted in HINT_DROPS, which
+saturates at 65535.
+
+Clearing PREFETCH_EN starts a flush that runs until the table is empty, even
+if the bit is set again, and a push waits for it. A QUEUED hint whose T + D has
+passed still fires, logs its outcome and then retires. L_max is zero when no
+rank is usable. The outcome at T and the end of a hold come at most 4 cycles
+after T and T + D, and a pre-activation starts one tick after T - lead(r). The
+late test at fire time uses the same time sample as the fire test, so a hint
+that fires on time is not late for the rank with the largest lead.
 
 11 Protection
 =============
