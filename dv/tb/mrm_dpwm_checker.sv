@@ -1,0 +1,553 @@
+// =============================================================================
+// mrm_dpwm_checker.sv : DPWM slot, on-count and pulse checks inside mrm_top
+// =============================================================================
+
+module mrm_dpwm_checker
+  import mrm_pkg::*;
+  import mrm_reg_pkg::*;
+  import mrm_dpi_pkg::*;
+  import mrm_tb_pkg::*;
+(
+    input logic                                     i_clk,
+    input logic                                     i_rst_n,
+    input cfg_t                                     i_cfg,
+    input longint                                   i_cycle,
+    input logic        [     NPH-1:0]               i_imon_valid,
+    input imon_t       [     NPH-1:0]               i_imon_data,
+    input pwm_e        [     NPH-1:0]               i_pwm,
+    input logic        [     NPH-1:0]               i_phase_en,
+    input logic        [     NPH-1:0]               i_ready_sync,
+    input logic                                     i_duty_valid,
+    input duty_t                                    i_duty,
+    input loop_state_e                              i_loop_state,
+    input logic                                     i_fast,
+    input logic                                     i_ss_skip,
+    input logic        [     NPH-1:0]               i_switching,
+    input logic        [     NPH-1:0][PH_IDX_W-1:0] i_slot,
+    input logic        [PH_CNT_W-1:0]               i_n_switching,
+    input trim_t       [     NPH-1:0]               i_trim,
+    input logic        [     NPH-1:0]               i_period_start,
+    input logic                                     i_wrap,
+    input logic        [     NPH-1:0]               i_truncate,
+    input logic        [     NPH-1:0]               i_oc_hold,
+    input logic        [     NPH-1:0]               i_drive_ok,
+    input logic        [     NPH-1:0]               i_force_low
+);
+
+  localparam int LAT_OC_MAX = 5;
+  localparam int HIST = 18;
+
+  // Statistics for the tests
+  int unsigned offsets_checked = 0;
+  int unsigned oncounts_checked = 0;
+  int unsigned pulses_checked = 0;
+  int unsigned periods_skipped = 0;
+  int unsigned oc_strobes = 0;
+  int unsigned oc_checked = 0;
+
+  function automatic bit in_reset();
+    return i_rst_n !== 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // DPWM internals
+  // ---------------------------------------------------------------------------
+  int   dp_now     [NPH];
+  int   on_now     [NPH];
+  int   acc_now    [NPH];
+  logic skip_now   [NPH];
+  int   master_now;
+  int   period_now;
+  int   n_act_now;
+
+  assign master_now = int'(u_dpwm.master_cnt_r);
+  assign period_now = int'(u_dpwm.period_r);
+  assign n_act_now  = int'(u_dpwm.n_act_r);
+
+  for (genvar gp = 0; gp < NPH; gp++) begin : g_tap
+    assign dp_now[gp]   = int'(u_dpwm.g_chan[gp].u_chan.dp_r);
+    assign on_now[gp]   = int'(u_dpwm.g_chan[gp].u_chan.on_count_r);
+    assign acc_now[gp]  = int'(u_dpwm.g_chan[gp].u_chan.dither_acc_r);
+    assign skip_now[gp] = u_dpwm.g_chan[gp].u_chan.skip_r;
+  end
+
+  function automatic int slot_offset(input int j, input int period, input int n);
+    if (n <= 0) return 0;
+    return (2 * j * period + n) / (2 * n);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Master period parameters, taken at the wrap
+  // ---------------------------------------------------------------------------
+  // The design may take these values in the wrap cycle or up to WRAP_LAG
+  // cycles before it. The DPWM registers in the next cycle tell which set it
+  // took. Set 0 is the wrap cycle itself.
+  localparam int WRAP_LAG = 1;
+
+  int             wrap_period_r;
+  int             wrap_n_r;
+  logic [NPH-1:0] wrap_switching_r;
+  int             wrap_slot_r      [       NPH];
+  bit             wrap_seen_r;
+  bit             wrap_check_r;
+  int             wrap_lag_max = 0;
+
+  int             set_period       [WRAP_LAG+1];
+  int             set_n            [WRAP_LAG+1];
+  logic [NPH-1:0] set_switching    [WRAP_LAG+1];
+  int             set_slot         [WRAP_LAG+1] [NPH];
+  int             snap_period      [WRAP_LAG+1];
+  int             snap_n           [WRAP_LAG+1];
+  logic [NPH-1:0] snap_switching   [WRAP_LAG+1];
+  int             snap_slot        [WRAP_LAG+1] [NPH];
+
+  // History, entry k holds the value of k cycles ago
+  int             hist_n_r         [1:WRAP_LAG];
+  logic [NPH-1:0] hist_switching_r [1:WRAP_LAG];
+  int             hist_slot_r      [1:WRAP_LAG] [NPH];
+
+  always @(posedge i_clk) begin
+    for (int k = WRAP_LAG; k > 1; k--) begin
+      hist_n_r[k]         <= hist_n_r[k-1];
+      hist_switching_r[k] <= hist_switching_r[k-1];
+      for (int p = 0; p < NPH; p++) hist_slot_r[k][p] <= hist_slot_r[k-1][p];
+    end
+    hist_n_r[1]         <= int'(i_n_switching);
+    hist_switching_r[1] <= i_switching;
+    for (int p = 0; p < NPH; p++) hist_slot_r[1][p] <= int'(i_slot[p]);
+  end
+
+  // The period register is sampled 32 counts before the wrap, limited to its
+  // range, and applied at the wrap
+  localparam int PERIOD_SAMPLE_LEAD = 32;
+
+  int period_sampled_r = 360;
+
+  always @(posedge i_clk) begin
+    if (master_now == period_now - PERIOD_SAMPLE_LEAD) begin
+      period_sampled_r <= (int'(i_cfg.period) < 360) ? 360 :
+          (int'(i_cfg.period) > 900) ? 900 : int'(i_cfg.period);
+    end
+  end
+
+  always_comb begin
+    set_period[0]    = period_sampled_r;
+    set_n[0]         = int'(i_n_switching);
+    set_switching[0] = i_switching;
+    for (int p = 0; p < NPH; p++) set_slot[0][p] = int'(i_slot[p]);
+    for (int k = 1; k <= WRAP_LAG; k++) begin
+      set_period[k]    = period_sampled_r;
+      set_n[k]         = hist_n_r[k];
+      set_switching[k] = hist_switching_r[k];
+      for (int p = 0; p < NPH; p++) set_slot[k][p] = hist_slot_r[k][p];
+    end
+  end
+
+  function automatic bit offset_match(input int slot_index, input logic in_set, input int period,
+                                      input int count);
+    int offset;
+    int delta;
+    if (!in_set || period <= 0) return 0;
+    offset = slot_offset(slot_index, period, count);
+    delta  = (master_now - offset + period) % period;
+    return delta == 0 || delta == 1;
+  endfunction
+
+  int             eff_period;
+  int             eff_n;
+  int             eff_offset [NPH];
+  logic [NPH-1:0] offset_ok;
+
+  // Around the wrap any set on trial is accepted
+  always_comb begin
+    eff_period = i_wrap ? set_period[0] : wrap_period_r;
+    eff_n      = i_wrap ? set_n[0] : wrap_n_r;
+    for (int p = 0; p < NPH; p++) begin
+      eff_offset[p] = slot_offset(i_wrap ? set_slot[0][p] : wrap_slot_r[p], eff_period, eff_n);
+      offset_ok[p]  = offset_match(wrap_slot_r[p], wrap_switching_r[p], wrap_period_r, wrap_n_r);
+      for (int k = 0; k <= WRAP_LAG; k++) begin
+        if (i_wrap && offset_match(set_slot[k][p], set_switching[k][p], set_period[k], set_n[k]))
+          offset_ok[p] = 1'b1;
+        if (wrap_check_r && offset_match(
+                snap_slot[k][p], snap_switching[k][p], snap_period[k], snap_n[k]
+            ))
+          offset_ok[p] = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pulse bookkeeping
+  // ---------------------------------------------------------------------------
+  pwm_e             prev_pwm_r   [NPH];
+  int               high_len_r   [NPH];
+  int               off_len_r    [NPH];
+  logic   [NPH-1:0] seen_high_r;
+  logic   [NPH-1:0] ready_prev_r;
+  logic   [NPH-1:0] drive_prev_r;
+  logic   [NPH-1:0] en_prev_r;
+  longint           oc_due_r     [NPH];
+
+  always @(posedge i_clk) begin
+    for (int p = 0; p < NPH; p++) begin
+      if (in_reset()) begin
+        prev_pwm_r[p] <= PWM_TRI;
+        high_len_r[p] <= 0;
+        off_len_r[p]  <= 0;
+        oc_due_r[p]   <= -1;
+      end else begin
+        prev_pwm_r[p] <= i_pwm[p];
+        if (i_pwm[p] == PWM_HIGH) begin
+          high_len_r[p] <= (prev_pwm_r[p] == PWM_HIGH) ? high_len_r[p] + 1 : 1;
+          off_len_r[p]  <= 0;
+        end else begin
+          off_len_r[p] <= off_len_r[p] + 1;
+        end
+        if (i_imon_valid[p] && i_imon_data[p] >= i_cfg.oc_limit[p]) begin
+          oc_due_r[p] <= i_cycle + LAT_OC_MAX;
+          oc_strobes++;
+        end
+      end
+    end
+    if (in_reset()) begin
+      seen_high_r  <= '0;
+      ready_prev_r <= '0;
+      drive_prev_r <= '0;
+      en_prev_r    <= '0;
+    end else begin
+      for (int p = 0; p < NPH; p++) if (i_pwm[p] == PWM_HIGH) seen_high_r[p] <= 1'b1;
+      ready_prev_r <= i_ready_sync;
+      drive_prev_r <= i_drive_ok;
+      en_prev_r    <= i_phase_en;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Duty register, dp, on-count, dither and pulse width
+  // ---------------------------------------------------------------------------
+  int     duty_reg_r;
+  int     duty_hist    [HIST];
+  int     trim_hist    [ NPH] [HIST];
+  bit     skip_hist    [HIST];
+  int     dp_hist      [ NPH] [HIST];
+  int     chan_acc_r   [ NPH];
+  bit     forced_prev_r[ NPH];
+  longint last_start_r [ NPH];
+  int     last_on_r    [ NPH];
+  bit     last_real_r  [ NPH];
+  int     pulse_on_r   [ NPH];
+  longint pulse_start_r[ NPH];
+  bit     pulse_wait_r [ NPH];
+  bit     disturbed_r  [ NPH];
+  bit     skipped_r    [ NPH];
+
+  function automatic bit skip_mode_now();
+    return i_cfg.skip_en || i_loop_state == LOOP_SS;
+  endfunction
+
+  function automatic int clamp_dp(input int value);
+    return (value < 0) ? 0 : (value > 65535) ? 65535 : value;
+  endfunction
+
+  always @(posedge i_clk) begin : dpwm_model
+    longint c;
+    int on;
+    int acc_out;
+    int skipped;
+    int model_offset;
+    bit found;
+    bit disturb;
+    bit dup;
+    bit forced;
+    int periods[WRAP_LAG+2];
+
+    c = i_cycle;
+    if (in_reset()) begin
+      duty_reg_r   = 0;
+      wrap_seen_r  = 0;
+      wrap_check_r = 0;
+      for (int k = 0; k < HIST; k++) begin
+        duty_hist[k] = 0;
+        skip_hist[k] = 0;
+      end
+      for (int p = 0; p < NPH; p++) begin
+        for (int k = 0; k < HIST; k++) begin
+          trim_hist[p][k] = 0;
+          dp_hist[p][k]   = 0;
+        end
+        chan_acc_r[p]    = 0;
+        forced_prev_r[p] = 0;
+        last_start_r[p]  = -1;
+        last_real_r[p]   = 0;
+        pulse_wait_r[p]  = 0;
+        disturbed_r[p]   = 0;
+        skipped_r[p]     = 0;
+      end
+    end else begin
+      // Histories, newest first
+      for (int k = HIST - 1; k > 0; k--) begin
+        duty_hist[k] = duty_hist[k-1];
+        skip_hist[k] = skip_hist[k-1];
+        for (int p = 0; p < NPH; p++) trim_hist[p][k] = trim_hist[p][k-1];
+      end
+      duty_hist[0] = duty_reg_r;
+      skip_hist[0] = skip_mode_now();
+      for (int p = 0; p < NPH; p++) trim_hist[p][0] = int'(i_trim[p]);
+      if (i_duty_valid) duty_reg_r = int'(i_duty);
+
+      // Period register and count latched at the wrap
+      if (wrap_check_r) begin
+        found = 0;
+        for (int k = 0; k <= WRAP_LAG && !found; k++) begin
+          if (period_now == snap_period[k] && n_act_now == snap_n[k]) begin
+            found            = 1;
+            wrap_period_r    = snap_period[k];
+            wrap_n_r         = snap_n[k];
+            wrap_switching_r = snap_switching[k];
+            for (int p = 0; p < NPH; p++) wrap_slot_r[p] = snap_slot[k][p];
+            if (k > wrap_lag_max) wrap_lag_max = k;
+          end
+        end
+        check(found, $sformatf(
+              "DPWM period %0d count %0d, PERIOD and count at the wrap %0d/%0d, %0d cycles before %0d/%0d",
+              period_now,
+              n_act_now,
+              snap_period[0],
+              snap_n[0],
+              WRAP_LAG,
+              snap_period[WRAP_LAG],
+              snap_n[WRAP_LAG]
+              ));
+        for (int p = 0; p < NPH; p++) begin
+          if (wrap_switching_r[p]) begin
+            model_offset = mrm_ref_slot_offset(wrap_slot_r[p], wrap_period_r, wrap_n_r);
+            check(model_offset == slot_offset(wrap_slot_r[p], wrap_period_r, wrap_n_r), $sformatf(
+                  "slot %0d offset %0d, model %0d (P %0d N %0d)",
+                  wrap_slot_r[p],
+                  slot_offset(
+                      wrap_slot_r[p], wrap_period_r, wrap_n_r
+                  ),
+                  model_offset,
+                  wrap_period_r,
+                  wrap_n_r
+                  ));
+          end else begin
+            chan_acc_r[p] = 0;
+          end
+        end
+        wrap_check_r = 0;
+      end
+      if (i_wrap) begin
+        check(master_now == 0, "o_wrap with a non-zero master count");
+        for (int k = 0; k <= WRAP_LAG; k++) begin
+          snap_period[k]    = set_period[k];
+          snap_n[k]         = set_n[k];
+          snap_switching[k] = set_switching[k];
+          for (int p = 0; p < NPH; p++) snap_slot[k][p] = set_slot[k][p];
+        end
+        wrap_period_r    = set_period[0];
+        wrap_n_r         = set_n[0];
+        wrap_switching_r = set_switching[0];
+        for (int p = 0; p < NPH; p++) wrap_slot_r[p] = set_slot[0][p];
+        wrap_seen_r  = 1;
+        wrap_check_r = 1;
+      end
+
+      for (int p = 0; p < NPH; p++) begin
+        disturb = i_fast || i_truncate[p] || i_oc_hold[p] || i_force_low[p] || !i_drive_ok[p] ||
+                  i_ss_skip || !i_phase_en[p];
+        if (disturb) disturbed_r[p] = 1;
+
+        // dp from a recent duty and trim
+        if (dp_now[p] != dp_hist[p][0]) begin
+          found = 0;
+          for (int i = 0; i < HIST && !found; i++)
+          for (int j = 0; j < HIST && !found; j++)
+          if (clamp_dp(duty_hist[i] + trim_hist[p][j]) == dp_now[p]) found = 1;
+          check(
+              found, $sformatf(
+              "phase %0d dp %0d matches no duty and trim of the last %0d cycles", p, dp_now[p], HIST
+              ));
+        end
+        for (int k = HIST - 1; k > 0; k--) dp_hist[p][k] = dp_hist[p][k-1];
+        dp_hist[p][0] = dp_now[p];
+
+        // Period start: the channel registers show the new period in the same cycle
+        if (i_period_start[p]) begin
+          if (wrap_seen_r) begin
+            offsets_checked++;
+            if (last_real_r[p] && last_start_r[p] >= 0)
+              check(c - last_start_r[p] >= longint'(last_on_r[p] + int'(i_cfg.min_off)), $sformatf(
+                    "phase %0d period start %0d counts after the last, on %0d",
+                    p,
+                    c - last_start_r[p],
+                    last_on_r[p]
+                    ));
+          end
+          forced     = i_ss_skip || i_oc_hold[p];
+          found      = 0;
+          on         = 0;
+          skipped    = 0;
+
+          // Candidates over the dp, skip mode and period of the last HIST cycles
+          periods[0] = period_now;
+          for (int k = 0; k <= WRAP_LAG; k++)
+          periods[k+1] = i_wrap ? set_period[k] : wrap_check_r ? snap_period[k] : period_now;
+          for (int k = 0; k < HIST && !found; k++) begin
+            dup = 0;
+            for (int m = 0; m < k; m++) if (dp_hist[p][m] == dp_hist[p][k]) dup = 1;
+            if (dup) continue;
+            for (int s = 0; s < 2 && !found; s++) begin
+              bit seen;
+              seen = 0;
+              for (int m = 0; m < HIST; m++) if (int'(skip_hist[m]) == s) seen = 1;
+              if (!seen) continue;
+              for (int q = 0; q < WRAP_LAG + 2 && !found; q++) begin
+                if (q > 0 && periods[q] == periods[0]) continue;
+                on = mrm_ref_oncount(
+                  dp_hist[p][k],
+                  periods[q],
+                  chan_acc_r[p],
+                  int'(i_cfg.min_on),
+                  int'(i_cfg.min_off),
+                  s,
+                  acc_out,
+                  skipped
+                );
+                if (acc_now[p] != acc_out) continue;
+                if (forced_prev_r[p] && forced) found = skip_now[p];
+                else if (!forced_prev_r[p] && !forced)
+                  found = (int'(skip_now[p]) == skipped) && (skipped != 0 || on_now[p] == on);
+                else found = (skip_now[p] || on_now[p] == on);
+              end
+            end
+          end
+          check(found, $sformatf(
+                "phase %0d period start: on %0d acc %0d skip %0b, model on %0d acc %0d skip %0d (dp %0d acc in %0d P %0d forced %0b)",
+                p,
+                on_now[p],
+                acc_now[p],
+                skip_now[p],
+                on,
+                acc_out,
+                skipped,
+                dp_hist[p][0],
+                chan_acc_r[p],
+                period_now,
+                forced
+                ));
+          oncounts_checked++;
+          chan_acc_r[p] = acc_now[p];
+          skipped_r[p]  = skip_now[p];
+          if (skipped_r[p]) periods_skipped++;
+          last_on_r[p]     = on_now[p];
+          last_real_r[p]   = !skipped_r[p];
+          pulse_on_r[p]    = on_now[p];
+          pulse_start_r[p] = c;
+          pulse_wait_r[p]  = !skipped_r[p];
+          last_start_r[p]  = c;
+          disturbed_r[p]   = disturb || forced;
+        end
+
+        // Pulse width against the on-count, HIGH from the period start or one cycle later
+        if (pulse_wait_r[p] && !disturbed_r[p]) begin
+          if (i_pwm[p] == PWM_HIGH && prev_pwm_r[p] != PWM_HIGH && c > pulse_start_r[p] + 1) begin
+            check(
+                0, $sformatf(
+                "phase %0d pulse starts %0d cycles after its period start", p, c - pulse_start_r[p]
+                ));
+            pulse_wait_r[p] = 0;
+          end else if (i_pwm[p] != PWM_HIGH && prev_pwm_r[p] == PWM_HIGH &&
+                       c > pulse_start_r[p]) begin
+            check(high_len_r[p] == pulse_on_r[p], $sformatf(
+                  "phase %0d pulse of %0d counts, on-count %0d", p, high_len_r[p], pulse_on_r[p]));
+            pulses_checked++;
+            pulse_wait_r[p] = 0;
+          end else if (i_pwm[p] != PWM_HIGH && prev_pwm_r[p] != PWM_HIGH &&
+                       c > pulse_start_r[p]) begin
+            check(0, $sformatf(
+                  "phase %0d no pulse after its period start (on %0d)", p, pulse_on_r[p]));
+            pulse_wait_r[p] = 0;
+          end
+        end
+        if (skipped_r[p] && !disturbed_r[p] && i_pwm[p] == PWM_HIGH) begin
+          check(0, $sformatf("phase %0d HIGH in a skipped period", p));
+          skipped_r[p] = 0;
+        end
+        forced_prev_r[p] = i_ss_skip || i_oc_hold[p];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Per-phase invariants
+  // ---------------------------------------------------------------------------
+  for (genvar gp = 0; gp < NPH; gp++) begin : g_phase
+    logic ended_high;
+    logic rose_high;
+    logic left_tri;
+    logic withdrawn;
+    logic oc_now;
+    logic start_now;
+
+    assign ended_high = prev_pwm_r[gp] == PWM_HIGH && i_pwm[gp] != PWM_HIGH;
+    assign rose_high  = prev_pwm_r[gp] != PWM_HIGH && i_pwm[gp] == PWM_HIGH && seen_high_r[gp];
+    assign left_tri   = prev_pwm_r[gp] == PWM_TRI && i_pwm[gp] != PWM_TRI;
+    assign withdrawn  = !drive_prev_r[gp] || !i_drive_ok[gp] || !en_prev_r[gp];
+    assign oc_now     = oc_due_r[gp] == i_cycle && i_truncate[gp];
+    assign start_now  = i_period_start[gp] && wrap_seen_r;
+
+    always @(posedge i_clk) begin
+      if (!in_reset()) begin
+        if (ended_high && (high_len_r[gp] >= int'(i_cfg.min_on) || withdrawn)) pass_n(1);
+        if (rose_high && off_len_r[gp] >= int'(i_cfg.min_off)) pass_n(1);
+        if (left_tri && ready_prev_r[gp]) pass_n(1);
+        if (oc_now) oc_checked++;
+        if (oc_now && (i_pwm[gp] != PWM_HIGH || high_len_r[gp] < int'(i_cfg.min_on))) pass_n(1);
+        if (start_now && offset_ok[gp]) pass_n(1);
+      end
+    end
+
+`ifndef SYNTHESIS
+    a_min_on :
+    assert property (@(posedge i_clk) disable iff (in_reset())
+        ended_high |-> high_len_r[gp] >= int'(i_cfg.min_on) || withdrawn)
+    else
+      check(0, $sformatf(
+            "phase %0d HIGH for %0d counts, MIN_ON %0d", gp, high_len_r[gp], i_cfg.min_on));
+
+    a_min_off :
+    assert property (@(posedge i_clk) disable iff (in_reset())
+        rose_high |-> off_len_r[gp] >= int'(i_cfg.min_off))
+    else
+      check(0, $sformatf(
+            "phase %0d HIGH again after %0d counts, MIN_OFF %0d", gp, off_len_r[gp], i_cfg.min_off
+            ));
+
+    a_tri_exit :
+    assert property (@(posedge i_clk) disable iff (in_reset()) left_tri |-> ready_prev_r[gp])
+    else check(0, $sformatf("phase %0d left TRI without synchronized ready", gp));
+
+    // A pulse that started after the strobe may still be inside its MIN_ON
+    a_oc_latency :
+    assert property (@(posedge i_clk) disable iff (in_reset())
+        oc_now |-> i_pwm[gp] != PWM_HIGH || high_len_r[gp] < int'(i_cfg.min_on))
+    else
+      check(0, $sformatf(
+            "phase %0d still HIGH %0d cycles after an overcurrent strobe", gp, LAT_OC_MAX));
+
+    a_slot_offset :
+    assert property (@(posedge i_clk) disable iff (in_reset()) start_now |-> offset_ok[gp])
+    else
+      check(0, $sformatf(
+            "phase %0d period start at count %0d, slot offset %0d (P %0d N %0d)",
+            gp,
+            master_now,
+            eff_offset[gp],
+            eff_period,
+            eff_n
+            ));
+`endif
+  end
+
+endmodule
