@@ -248,7 +248,11 @@ module mrm_protect
 
   assign o_rail_cause = rail_cause_r;
   assign o_rail_trip = rail_trip_r;
-  assign o_rail_run = i_cfg.rail_en && (rail_cause_r == '0);
+  // A condition that would latch a cause in the next cycle keeps the rail
+  // stopped at once, so that a restart inside the Vin hysteresis band or with
+  // no usable phase never runs for a cycle
+  assign o_rail_run = i_cfg.rail_en && (rail_cause_r == '0) && !rail_cond.vin_uv &&
+      !rail_cond.no_phase;
 
   // ---------------------------------------------------------------------------
   // Drive permissions

@@ -166,8 +166,9 @@ module tb_protect;
     return result;
   endfunction
 
+  // A live Vin undervoltage or an empty usable set stops the rail at once
   function automatic bit m_rail_run();
-    return cfg.rail_en && (m_rail == '0);
+    return cfg.rail_en && (m_rail == '0) && !m_vin_uv && (m_usable() != '0);
   endfunction
 
   function automatic int at_least_one(int count);
