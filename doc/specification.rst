@@ -771,8 +771,9 @@ more. An OV_COUNT or UV_COUNT of zero acts as one.
 11.3 Responses
 --------------
 
-The rail runs (``o_rail_run``) while RAIL_EN is set and no rail cause is
-latched. Drive is allowed (``o_drive_ok[p]``) while the rail runs, the phase
+The rail runs (``o_rail_run``) while RAIL_EN is set, no rail cause is
+latched, the Vin undervoltage flag is low and the usable set is not empty, so
+that a restart inside the Vin hysteresis band never runs for a cycle. Drive is allowed (``o_drive_ok[p]``) while the rail runs, the phase
 is enabled and its synchronized ready is high, and it has no phase fault. This
 output is combinational from synchronized ready, so that no phase leaves TRI
 unless ready was high in the cycle before.
