@@ -36,15 +36,15 @@ module mrm_tests_hint
   // ---------------------------------------------------------------------------
   // Settings shared with the monitors
   // ---------------------------------------------------------------------------
-  int  add_th      [2:8];
-  int  hyst;
-  int  dwell;
-  int  hint_margin;
-  int  off_min;
-  int  est_k;
-  bit  auto_check = 0;
-  bit  bank_check = 0;
-  int  bank_map_r;
+  int add_th         [2:8];
+  int hyst;
+  int dwell;
+  int hint_margin;
+  int off_min;
+  int est_k;
+  bit auto_check = 0;
+  bit bank_check = 0;
+  int bank_map_r;
 
   function automatic longint tdiff(input time_t a, input time_t b);
     time_t d;
@@ -104,11 +104,10 @@ module mrm_tests_hint
   // ---------------------------------------------------------------------------
   // Every entry that enters the log is stamped with the cycle and the time
   // base. Pops come only from the tests, so the stamps pop in the same order.
-  longint log_cycle_q[$];
-  time_t  log_time_q [$];
+  longint log_cycle_q     [$];
+  time_t  log_time_q      [$];
   int     log_count_r = 0;
   bit     log_pop_r = 0;
-  int     log_monitor_errors = 0;
 
   always @(posedge i_clk) begin
     int delta;
@@ -119,11 +118,12 @@ module mrm_tests_hint
       log_pop_r   = 0;
     end else begin
       delta = int'(tb.u_dut.hint_log_count) - log_count_r + (log_pop_r ? 1 : 0);
-      if (delta < 0 || delta > 2) begin
-        log_monitor_errors++;
-        check(0, $sformatf("event count moved from %0d to %0d, pop %0b", log_count_r,
-                           tb.u_dut.hint_log_count, log_pop_r));
-      end
+      check(delta >= 0 && delta <= 2, $sformatf(
+            "event count moved from %0d to %0d, pop %0b",
+            log_count_r,
+            tb.u_dut.hint_log_count,
+            log_pop_r
+            ));
       for (int k = 0; k < delta; k++) begin
         log_cycle_q.push_back(tb.u_lib.cycle_r);
         log_time_q.push_back(now());
@@ -175,25 +175,23 @@ module mrm_tests_hint
   // shedding rules. Decisions that fall within COUNT_MARGIN ticks of a dwell
   // boundary are not judged, because the exact cycle of the boundary is a
   // design choice.
-  longint count_change_cycle = -1_000_000_000;
-  longint fast_cycle = -1_000_000_000;
-  int     count_prev_r = 0;
-  int     adds_checked = 0;
-  int     sheds_checked = 0;
-  int     holds_checked = 0;
-  int     max_add_jump = 0;
-  int     shed_steps = 0;
-  int     shed_checks = 0;
-  int     shed_gap_min = 1_000_000_000;
-  int     count_errors = 0;
-  int     hyst_holds = 0;
-  int     dwell_holds = 0;
-  int     fast_holds = 0;
-  logic   usable_r = 0;
+  longint           count_change_cycle = -1_000_000_000;
+  longint           fast_cycle = -1_000_000_000;
+  int               count_prev_r = 0;
+  int               adds_checked = 0;
+  int               sheds_checked = 0;
+  int               holds_checked = 0;
+  int               max_add_jump = 0;
+  int               shed_steps = 0;
+  int               shed_gap_min = 1_000_000_000;
+  int               count_errors = 0;
+  int               hyst_holds = 0;
+  int               dwell_holds = 0;
+  int               fast_holds = 0;
   logic   [NPH-1:0] usable_seen_r = '0;
-  longint usable_change_cycle = -1_000_000_000;
-  longint cfg_change_cycle = -1_000_000_000;
-  logic   [11:0] count_cfg_r = '0;
+  longint           usable_change_cycle = -1_000_000_000;
+  longint           cfg_change_cycle = -1_000_000_000;
+  logic   [   11:0] count_cfg_r = '0;
 
   always @(posedge i_clk) begin
     int n;
@@ -207,8 +205,9 @@ module mrm_tests_hint
     if ({tb.u_dut.cfg.n_cfg, tb.u_dut.cfg.n_min, tb.u_dut.cfg.auto_mode, tb.u_dut.cfg.rail_en,
          2'b0} != count_cfg_r)
       cfg_change_cycle = c;
-    count_cfg_r = {tb.u_dut.cfg.n_cfg, tb.u_dut.cfg.n_min, tb.u_dut.cfg.auto_mode,
-                   tb.u_dut.cfg.rail_en, 2'b0};
+    count_cfg_r = {
+      tb.u_dut.cfg.n_cfg, tb.u_dut.cfg.n_min, tb.u_dut.cfg.auto_mode, tb.u_dut.cfg.rail_en, 2'b0
+    };
     if (n != count_prev_r) begin
       d = n - count_prev_r;
       if (auto_check && tb.u_dut.rail_run && c - usable_change_cycle > COUNT_SETTLE &&
@@ -220,14 +219,17 @@ module mrm_tests_hint
           if (c - count_change_cycle < shed_gap_min) shed_gap_min = int'(c - count_change_cycle);
           check(d == -1, $sformatf("count fell from %0d to %0d in one step", count_prev_r, n));
           check(c - count_change_cycle >= longint'(dwell), $sformatf(
-                "count fell to %0d %0d ticks after the previous change, DWELL %0d", n,
-                c - count_change_cycle, dwell));
-          check(c - fast_cycle > longint'(dwell) || fast_cycle < 0, $sformatf(
-                "count fell to %0d %0d ticks after the fast path, DWELL %0d", n, c - fast_cycle,
-                dwell));
+                "count fell to %0d %0d ticks after the previous change, DWELL %0d",
+                n,
+                c - count_change_cycle,
+                dwell
+                ));
+          check(
+              c - fast_cycle > longint'(dwell), $sformatf(
+              "count fell to %0d %0d ticks after the fast path, DWELL %0d", n, c - fast_cycle, dwell
+              ));
           check(count_prev_r < 1 || tb.u_dut.hold[count_prev_r-1] == 1'b0, $sformatf(
                 "count fell to %0d with rank %0d held", n, count_prev_r - 1));
-          shed_checks++;
         end
       end
       count_change_cycle = c;
@@ -241,7 +243,6 @@ module mrm_tests_hint
     int     n_new;
     int     estimate;
     int     want;
-    int     expected;
     longint since_change;
     longint since_fast;
     bit     shed_ok;
@@ -249,7 +250,7 @@ module mrm_tests_hint
     int     held_top;
     if (auto_check && tb.u_dut.rail_run && tb.u_dut.itot_valid &&
         tb.u_dut.loop_state == LOOP_CLOSED) begin
-      n_old       = int'(tb.u_dut.n_target);
+      n_old        = int'(tb.u_dut.n_target);
       since_change = tb.u_lib.cycle_r - count_change_cycle;
       since_fast   = tb.u_lib.cycle_r - fast_cycle;
       repeat (COUNT_SETTLE / 2) @(posedge i_clk);
@@ -271,28 +272,43 @@ module mrm_tests_hint
           if (estimate < threshold(n_old) && estimate >= threshold(n_old) - hyst) hyst_holds++;
           if (estimate < threshold(n_old) - hyst && since_change < dwell - COUNT_MARGIN)
             dwell_holds++;
-          if (estimate < threshold(n_old) - hyst && since_fast < dwell - COUNT_MARGIN &&
-              since_change >= dwell + COUNT_MARGIN)
+          if (estimate < threshold(
+                  n_old
+              ) - hyst && since_fast < dwell - COUNT_MARGIN && since_change >= dwell + COUNT_MARGIN)
             fast_holds++;
         end
         if (want > n_old) begin
           adds_checked++;
           if (n_new != want) count_errors++;
           check(n_new == want, $sformatf(
-                "estimate %0d (%.2f A): count %0d, expected a rise from %0d to %0d", estimate,
-                real'(estimate) / AMP, n_new, n_old, want));
+                "estimate %0d (%.2f A): count %0d, expected a rise from %0d to %0d",
+                estimate,
+                real'(estimate) / AMP,
+                n_new,
+                n_old,
+                want
+                ));
         end else if (shed_ok) begin
           sheds_checked++;
           if (n_new != n_old - 1) count_errors++;
           check(n_new == n_old - 1, $sformatf(
                 "estimate %0d (%.2f A): count %0d, expected a shed from %0d (%0d ticks since change)",
-                estimate, real'(estimate) / AMP, n_new, n_old, since_change));
+                estimate,
+                real'(estimate) / AMP,
+                n_new,
+                n_old,
+                since_change
+                ));
         end else if (shed_no) begin
           holds_checked++;
           if (n_new != n_old) count_errors++;
           check(n_new == n_old, $sformatf(
-                "estimate %0d (%.2f A): count %0d, expected %0d to hold", estimate,
-                real'(estimate) / AMP, n_new, n_old));
+                "estimate %0d (%.2f A): count %0d, expected %0d to hold",
+                estimate,
+                real'(estimate) / AMP,
+                n_new,
+                n_old
+                ));
         end
       end
     end
@@ -308,8 +324,11 @@ module mrm_tests_hint
       if (prearm_age_r[r] == COUNT_SETTLE && r < usable_count()) begin
         prearm_floor_checked++;
         check(int'(tb.u_dut.n_target) > r, $sformatf(
-              "rank %0d pre-activated for %0d cycles, target count %0d", r, COUNT_SETTLE,
-              tb.u_dut.n_target));
+              "rank %0d pre-activated for %0d cycles, target count %0d",
+              r,
+              COUNT_SETTLE,
+              tb.u_dut.n_target
+              ));
       end
     end
   end
@@ -344,8 +363,13 @@ module mrm_tests_hint
     if (offset < bank_offset_min) bank_offset_min = offset;
     if (offset > bank_offset_max) bank_offset_max = offset;
     check(bank == bank_for(count), $sformatf(
-          "bank %0d at the change to %0d switching phases, BANK_MAP gives %0d", bank, count,
-          bank_for(count)));
+          "bank %0d at the change to %0d switching phases, BANK_MAP gives %0d",
+          bank,
+          count,
+          bank_for(
+              count
+          )
+          ));
   endfunction
 
   always @(posedge i_clk) begin
@@ -391,8 +415,12 @@ module mrm_tests_hint
         for (int p = 0; p < NPH; p++)
         if (tb.u_dut.switching[p]) begin
           check(int'(tb.u_dut.slot[p]) == position, $sformatf(
-                "phase %0d in slot %0d, position %0d among switching phases 0x%02h", p,
-                tb.u_dut.slot[p], position, tb.u_dut.switching));
+                "phase %0d in slot %0d, position %0d among switching phases 0x%02h",
+                p,
+                tb.u_dut.slot[p],
+                position,
+                tb.u_dut.switching
+                ));
           position++;
         end
         check(position == n, $sformatf(
@@ -446,7 +474,7 @@ module mrm_tests_hint
     lead_max = 0;
     for (int r = 0; r < NPH; r++) begin
       lead[r] = 0;
-      phase = phase_of_rank(r);
+      phase   = phase_of_rank(r);
       if (phase < 0) continue;
       read_phase_status(phase, state, weight, wake);
       lead[r] = longint'(wake) + longint'(8 + hint_margin) * longint'(tb.u_dut.cfg.period);
@@ -472,12 +500,12 @@ module mrm_tests_hint
     int     events;
   } hint_rec_t;
 
-  hint_rec_t hints[$];
+  hint_rec_t hints                    [$];
   int        cancel_miss_expected = 0;
   int        cancel_miss_seen = 0;
   int        events_popped = 0;
 
-  // Index of the latest hint with this tag pushed n_old the given cycle
+  // Index of the latest hint with this tag pushed before the given cycle
   function automatic int find_hint(input int tag, input longint cycle);
     for (int k = hints.size() - 1; k >= 0; k--)
     if (hints[k].tag == tag && hints[k].push_cycle <= cycle) return k;
@@ -492,18 +520,18 @@ module mrm_tests_hint
     resp = (result == HPUSH_OK || result == HPUSH_EXPIRED) ? RESP_OKAY : RESP_SLVERR;
     tb.u_lib.wr(A_HINT_TS_LO, data_t'(ts[31:0]));
     tb.u_lib.wr(A_HINT_TS_HI, data_t'(ts[47:32]));
-    rec.tag        = tag;
-    rec.ts         = ts;
-    rec.load       = load;
-    rec.duration   = duration;
-    rec.need       = hint_need(load);
-    rec.push_cycle = tb.u_lib.cycle_r;
-    rec.push_time  = now();
-    rec.outcome_exp     = outcome_exp;
-    rec.first      = 0;
-    rec.first_time = '0;
-    rec.extra      = 0;
-    rec.events     = 0;
+    rec.tag         = tag;
+    rec.ts          = ts;
+    rec.load        = load;
+    rec.duration    = duration;
+    rec.need        = hint_need(load);
+    rec.push_cycle  = tb.u_lib.cycle_r;
+    rec.push_time   = now();
+    rec.outcome_exp = outcome_exp;
+    rec.first       = 0;
+    rec.first_time  = '0;
+    rec.extra       = 0;
+    rec.events      = 0;
     tb.u_lib.wr_expect(A_HINT_CMD, data_t'((duration << 16) | (load << 6) | tag), 4'hF, resp);
     tb.u_lib.rd(A_HINT_CMD, data);
     check(int'(data[2:0]) == result, $sformatf(
@@ -556,13 +584,15 @@ module mrm_tests_hint
         hints[k].first_time = stamp;
       end else begin
         hints[k].extra = int'(data[10:8]);
-        check(hints[k].events == 2 && int'(data[10:8]) == HEV_RELEASED &&
-              (hints[k].first == HEV_ACTED || hints[k].first == HEV_ACTED_LATE), $sformatf(
-              "tag %0d: event %0d after outcome %0d", hints[k].tag, data[10:8], hints[k].first));
+        check(
+            hints[k].events == 2 && int'(data[10:8]) == HEV_RELEASED &&
+              (hints[k].first == HEV_ACTED || hints[k].first == HEV_ACTED_LATE),
+            $sformatf(
+            "tag %0d: event %0d after outcome %0d", hints[k].tag, data[10:8], hints[k].first));
       end
     end
-    check(log_cycle_q.size() == 0, $sformatf(
-          "%0d logged entries never popped", log_cycle_q.size()));
+    check(log_cycle_q.size() == 0, $sformatf("%0d logged entries never popped", log_cycle_q.size()
+          ));
   endtask
 
   // Each settled hint has exactly one outcome, the expected one where given
@@ -574,20 +604,17 @@ module mrm_tests_hint
             "%s: tag %0d (T 0x%012h) has no outcome", what, hints[k].tag, hints[k].ts));
       if (hints[k].outcome_exp != 0)
         check(hints[k].first == hints[k].outcome_exp, $sformatf(
-              "%s: tag %0d outcome %0d, expected %0d", what, hints[k].tag, hints[k].first,
-              hints[k].outcome_exp));
+              "%s: tag %0d outcome %0d, expected %0d",
+              what,
+              hints[k].tag,
+              hints[k].first,
+              hints[k].outcome_exp
+              ));
     end
     check(cancel_miss_seen == cancel_miss_expected, $sformatf(
-          "%s: %0d CANCEL_MISS events, expected %0d", what, cancel_miss_seen,
-          cancel_miss_expected));
+          "%s: %0d CANCEL_MISS events, expected %0d", what, cancel_miss_seen, cancel_miss_expected
+          ));
   endtask
-
-  function automatic string outcome_list();
-    string text;
-    text = "";
-    foreach (hints[k]) text = {text, $sformatf(" %0d:%0d", hints[k].tag, hints[k].first)};
-    return text;
-  endfunction
 
   task automatic wait_time(input time_t target);
     while (tdiff(now(), target) < 0) @(posedge i_clk);
@@ -599,7 +626,6 @@ module mrm_tests_hint
   // Banks by count: 1-2 on bank 0, 3-4 on bank 1, 5-6 on bank 2, 7-8 on bank 3
   task automatic auto_defaults(input int step_amps);
     tb.u_lib.set_defaults();
-    tb.u_lib.n_phase  = 8;
     tb.u_lib.auto_mode = 1;
     tb.u_lib.design_count[0] = 2;
     tb.u_lib.design_count[1] = 3;
@@ -609,11 +635,11 @@ module mrm_tests_hint
     bank_map_r = 0;
     for (int n = 1; n <= NPH; n++) bank_map_r |= tb.u_lib.count_bank[n] << (2 * (n - 1));
     for (int n = 2; n <= 8; n++) add_th[n] = (n - 1) * step_amps * AMP;
-    hyst        = 4 * AMP;
-    dwell       = 36000;
-    hint_margin = 2;
-    off_min     = 3600;
-    est_k       = 6;
+    hyst              = 4 * AMP;
+    dwell             = 36000;
+    hint_margin       = 2;
+    off_min           = 3600;
+    est_k             = 6;
     tb.u_lib.n_phase  = 2;
     tb.u_lib.fp_entry = tb.u_loop.arg_int("FP_ENTRY", 10 * MV_E);
     tb.u_lib.fp_exit  = tb.u_loop.arg_int("FP_EXIT", 8 * MV_E);
@@ -654,8 +680,13 @@ module mrm_tests_hint
     check(ok, $sformatf("loop not CLOSED within %.0f us of RAIL_EN", RAIL_UP_US));
     if (!ok) tb.u_lib.dump_status();
     else
-      note($sformatf("loop CLOSED %.1f us after RAIL_EN, Vout %.4f V",
-                     real'(tb.u_lib.cycle_r - start) / CYCLES_PER_US, mrm_plant_get("vout")));
+      note($sformatf(
+           "loop CLOSED %.1f us after RAIL_EN, Vout %.4f V",
+           real'(tb.u_lib.cycle_r - start) / CYCLES_PER_US,
+           mrm_plant_get(
+               "vout"
+           )
+           ));
   endtask
 
   task automatic bring_up(output bit ok);
@@ -679,8 +710,8 @@ module mrm_tests_hint
       if (count_for(int'($signed(data[19:0])), 8) <= target) ok = 1;
       else tb.u_lib.wait_cycles(1000);
     end
-    check(ok, $sformatf("estimate %0d still above the threshold after %.0f us",
-                        $signed(data[19:0]), timeout_us));
+    check(ok, $sformatf(
+          "estimate %0d still above the threshold after %.0f us", $signed(data[19:0]), timeout_us));
     tb.u_lib.wr(A_PHASE_CFG, data_t'((tb.u_lib.populated << 8) | (tb.u_lib.n_min << 4) | 8));
     tb.u_lib.n_phase = 8;
   endtask
@@ -689,21 +720,20 @@ module mrm_tests_hint
   // hint_step and nohint_step: 40 A to 200 A at 1 A/ns from two phases
   // ---------------------------------------------------------------------------
   task automatic load_step(input bit with_hint);
-    bit     ok;
-    string  name;
-    time_t  start;
-    time_t  step_time;
-    longint lead[NPH];
-    longint lead_max;
-    int     index;
-    int     count;
-    real    pre_mean;
-    real    vmin;
-    real    vmax;
-    real    post_mean;
-    real    undershoot;
-    data_t  status;
-    logic [NPH-1:0] on_at_step;
+    bit               ok;
+    string            name;
+    time_t            start;
+    time_t            step_time;
+    longint           lead       [NPH];
+    longint           lead_max;
+    int               index;
+    real              pre_mean;
+    real              vmin;
+    real              vmax;
+    real              post_mean;
+    real              undershoot;
+    data_t            status;
+    logic   [NPH-1:0] on_at_step;
 
     name = with_hint ? "hint_step" : "nohint_step";
     auto_defaults(25);
@@ -724,9 +754,9 @@ module mrm_tests_hint
     read_time(start);
     step_time = start + time_t'(longint'(60.0 * CYCLES_PER_US));
     if (with_hint) begin
-      push_hint(step_time, 5, 200 * QUARTER_AMPS, 150 * 360 / 256, HPUSH_OK, HEV_ACTED, index);
-      check(hints[index].need == 8, $sformatf("%s: hint needs %0d phases", name,
-                                              hints[index].need));
+      push_hint(step_time, 5, 200 * QUARTER_AMPS, units_for(150.0), HPUSH_OK, HEV_ACTED, index);
+      check(hints[index].need == 8, $sformatf("%s: hint needs %0d phases", name, hints[index].need
+            ));
     end
 
     // Pre-step mean over the last 10 us, then the step at T
@@ -740,21 +770,24 @@ module mrm_tests_hint
     tb.u_lib.wait_us(60.0);
     tb.u_lib.meas_stop(post_mean, vmin, vmax);
     undershoot = (pre_mean - vmin) * 1.0e3;
-    $display("figure: %s undershoot %.2f mV (pre-step mean %.5f V, minimum %.5f V, peak %.5f V), %0d ranks ON at the step, lead max %.1f us",
-             name, undershoot, pre_mean, vmin, vmax, $countones(on_at_step),
-             real'(lead_max) / CYCLES_PER_US);
+    $display(
+        "figure: %s undershoot %.2f mV (pre-step mean %.5f V, minimum %.5f V, peak %.5f V), %0d ranks ON at the step, lead max %.1f us",
+        name, undershoot, pre_mean, vmin, vmax, $countones(on_at_step),
+        real'(lead_max) / CYCLES_PER_US);
     if (with_hint) begin
       check(undershoot <= 30.0, $sformatf("%s: undershoot %.2f mV, limit 30 mV", name, undershoot));
       check(on_at_step == 8'hFF, $sformatf("%s: ranks ON at T 0x%02h", name, on_at_step));
       tb.u_lib.wait_us(100.0);
       check_outcomes(name);
-      $display("figure: %s outcome logged %0d ticks after T", name,
-               tdiff(hints[index].first_time, step_time));
-      check(tdiff(hints[index].first_time, step_time) >= 0 &&
-            tdiff(hints[index].first_time, step_time) <= LOG_SLACK, $sformatf(
+      $display("figure: %s outcome logged %0d ticks after T", name, tdiff(hints[index].first_time,
+                                                                          step_time));
+      check(tdiff(hints[index].first_time, step_time) >= 0 && tdiff(
+            hints[index].first_time, step_time) <= LOG_SLACK, $sformatf(
             "%s: ACTED logged %0d ticks from T", name, tdiff(hints[index].first_time, step_time)));
       tb.u_lib.check_no_fault({name, " end"});
     end else begin
+      tb.u_lib.rd(A_RAIL_CAUSE, status);
+      $display("figure: %s RAIL_CAUSE 0x%0h after the step", name, status);
       check(tb.u_lib.meas_count > 0, "no output sample after the step");
     end
     tb.u_loop.report_checker();
@@ -821,8 +854,7 @@ module mrm_tests_hint
     sticky = int'(data[20:16]);
   endtask
 
-  task automatic wait_state(input int phase, input int state, input real timeout_us,
-                            output bit ok);
+  task automatic wait_state(input int phase, input int state, input real timeout_us, output bit ok);
     longint deadline;
     deadline = tb.u_lib.cycle_r + longint'(timeout_us * CYCLES_PER_US);
     while (int'(tb.u_dut.phase_state[phase]) != state && tb.u_lib.cycle_r < deadline)
@@ -843,8 +875,13 @@ module mrm_tests_hint
       if (!idle) tb.u_lib.wait_cycles(100);
     end while (!idle && tb.u_lib.cycle_r < deadline);
     ok = idle;
-    check(ok, $sformatf("not settled at %0d phases within %.0f us (target %0d, switching %0d)",
-                        count, timeout_us, tb.u_dut.n_target, tb.u_dut.n_switching));
+    check(ok, $sformatf(
+          "not settled at %0d phases within %.0f us (target %0d, switching %0d)",
+          count,
+          timeout_us,
+          tb.u_dut.n_target,
+          tb.u_dut.n_switching
+          ));
   endtask
 
   task automatic auto_start(input real amps, input int count, output bit ok);
@@ -863,16 +900,22 @@ module mrm_tests_hint
   endtask
 
   task automatic report_monitors(input string name);
-    $display("figure: %s count decisions: %0d adds, %0d sheds, %0d holds checked (%0d by hysteresis, %0d by dwell, %0d by fast path)",
-             name, adds_checked, sheds_checked, holds_checked, hyst_holds, dwell_holds, fast_holds);
-    $display("figure: %s count changes: largest add %0d phases, %0d sheds, closest sheds %0d ticks apart (DWELL %0d)",
-             name, max_add_jump, shed_steps, shed_gap_min, dwell);
-    $display("figure: %s %0d switching-count changes, %0d bank changes matched (pulse %0d..%0d cycles from the change), %0d wraps with slots checked, %0d pre-activation floors",
-             name, count_changes, bank_changes_checked, bank_offset_min, bank_offset_max,
-             slots_checked, prearm_floor_checked);
+    $display(
+        "figure: %s count decisions: %0d adds, %0d sheds, %0d holds checked (%0d by hysteresis, %0d by dwell, %0d by fast path)",
+        name, adds_checked, sheds_checked, holds_checked, hyst_holds, dwell_holds, fast_holds);
+    $display(
+        "figure: %s count changes: largest add %0d phases, %0d sheds, closest sheds %0d ticks apart (DWELL %0d)",
+        name, max_add_jump, shed_steps, shed_gap_min, dwell);
+    $display(
+        "figure: %s %0d switching-count changes, %0d bank changes matched (pulse %0d..%0d cycles from the change), %0d wraps with slots checked, %0d pre-activation floors",
+        name, count_changes, bank_changes_checked, bank_offset_min, bank_offset_max, slots_checked,
+        prearm_floor_checked);
     check(bank_changes_checked == count_changes, $sformatf(
-          "%s: %0d bank changes matched for %0d count changes", name, bank_changes_checked,
-          count_changes));
+          "%s: %0d bank changes matched for %0d count changes",
+          name,
+          bank_changes_checked,
+          count_changes
+          ));
     check(count_changes > 0, {name, ": the switching count never changed"});
     check(slots_checked > 0, {name, ": no slot was checked"});
     check(tb.u_dut.u_checker.u_dpwm_check.offsets_checked > 0, {name, ": no period start checked"});
@@ -889,7 +932,7 @@ module mrm_tests_hint
   // sharing: current balance after calibration, with DCR and sense errors
   // ---------------------------------------------------------------------------
   bit     share_on = 0;
-  real    share_sum[NPH];
+  real    share_sum    [NPH];
   longint share_count;
 
   always @(posedge i_clk) begin
@@ -901,9 +944,9 @@ module mrm_tests_hint
 
   // Largest deviation of a phase from the per-phase mean, in percent
   task automatic measure_sharing(input string what, input real us, output real worst);
-    real   mean;
-    real   dev;
-    real   il [NPH];
+    real mean;
+    real dev;
+    real il[NPH];
     string text;
     for (int p = 0; p < NPH; p++) share_sum[p] = 0.0;
     share_count = 0;
@@ -918,23 +961,26 @@ module mrm_tests_hint
     worst = 0.0;
     text  = "";
     for (int p = 0; p < NPH; p++) begin
-      dev = (il[p] - mean) / mean * 100.0;
+      dev  = (il[p] - mean) / mean * 100.0;
       text = {text, $sformatf(" %.3f", il[p])};
       if (dev < 0.0) dev = -dev;
       if (dev > worst) worst = dev;
     end
-    $display("figure: sharing %s: per-phase mean %.3f A over %.0f us, worst deviation %.2f %%, phases (A)%s",
-             what, mean, us, worst, text);
+    $display(
+        "figure: sharing %s: per-phase mean %.3f A over %.0f us, worst deviation %.2f %%, phases (A)%s",
+        what, mean, us, worst, text);
   endtask
 
   // Spreads the errors over each range so that both ends are always present
   task automatic inject_mismatch();
-    int  order[NPH];
-    int  pick;
-    int  swap;
-    real dcr  [NPH];
-    real gain [NPH];
+    int order[NPH];
+    int pick;
+    int swap;
+    real dcr[NPH];
+    real gain[NPH];
     real offset;
+    real dcr_spread;
+    dcr_spread = tb.u_loop.arg_real("DCR_SPREAD", 0.10);
     for (int kind = 0; kind < 2; kind++) begin
       for (int p = 0; p < NPH; p++) order[p] = p;
       for (int p = NPH - 1; p > 0; p--) begin
@@ -945,7 +991,7 @@ module mrm_tests_hint
       end
       for (int p = 0; p < NPH; p++) begin
         if (kind == 0) begin
-          dcr[p] = 0.5e-3 * (1.0 - 0.10 + 0.20 * real'(order[p]) / (NPH - 1));
+          dcr[p] = 0.5e-3 * (1.0 - dcr_spread + 2.0 * dcr_spread * real'(order[p]) / (NPH - 1));
           mrm_plant_set($sformatf("dcr%0d", p), dcr[p]);
         end else begin
           gain[p] = -0.03 + 0.06 * real'(order[p]) / (NPH - 1);
@@ -956,8 +1002,13 @@ module mrm_tests_hint
     for (int p = 0; p < NPH; p++) begin
       offset = random_real(-2.0, 2.0);
       mrm_plant_set($sformatf("offset%0d", p), offset);
-      note($sformatf("phase %0d: DCR %.4f mOhm, IMON gain error %+.4f, offset %+.3f A", p,
-                     dcr[p] * 1.0e3, gain[p], offset));
+      note($sformatf(
+           "phase %0d: DCR %.4f mOhm, IMON gain error %.4f, offset %.3f A",
+           p,
+           dcr[p] * 1.0e3,
+           gain[p],
+           offset
+           ));
     end
   endtask
 
@@ -981,12 +1032,13 @@ module mrm_tests_hint
     if (!ok) return;
     tb.u_lib.calibrate_imon(24.0, 160.0);
 
-    // Without the balance loop the mismatch must show, or the test proves nothing
+    // With the balance loop off the spread must exceed the limit, or the test
+    // proves nothing
     tb.u_lib.set_load(loads[0], 5.0, 1);
     tb.u_lib.wait_us(80.0);
     measure_sharing($sformatf("at %.0f A, balance off", loads[0]), 100.0, worst);
-    check(worst > 3.0, $sformatf("stimulus: only %.2f %% deviation with the balance loop off",
-                                 worst));
+    check(worst > 3.0, $sformatf("stimulus: only %.2f %% deviation with the balance loop off", worst
+          ));
 
     tb.u_lib.wr(A_BAL_GAIN, data_t'((ki << 16) | kp));
     tb.u_lib.wr(A_BAL_LIM, 32'd655);
@@ -995,8 +1047,8 @@ module mrm_tests_hint
       tb.u_lib.wait_us(150.0);
       measure_sharing($sformatf("at %.0f A, BAL_KP %0d BAL_KI %0d", loads[k], kp, ki), 100.0,
                       worst);
-      check(worst <= 3.0, $sformatf("phase current %.2f %% from the per-phase mean at %.0f A",
-                                    worst, loads[k]));
+      check(worst <= 3.0, $sformatf(
+            "phase current %.2f %% from the per-phase mean at %.0f A", worst, loads[k]));
       trims = "";
       for (int p = 0; p < NPH; p++) begin
         tb.u_lib.rd(A_TRIM_BASE + addr_t'(4 * p), data);
@@ -1012,14 +1064,14 @@ module mrm_tests_hint
   // hint_order: overlapping hints act in time order and each gets one outcome
   // ---------------------------------------------------------------------------
   task automatic hint_order();
-    bit     ok;
-    longint lead[NPH];
-    longint lead_max;
-    int     a;
-    int     b;
-    int     c;
-    time_t  t0;
-    logic [NPH-1:0] on_at_t;
+    bit               ok;
+    longint           lead     [NPH];
+    longint           lead_max;
+    int               a;
+    int               b;
+    int               c;
+    time_t            t0;
+    logic   [NPH-1:0] on_at_t;
 
     auto_defaults(25);
     dwell = 7200;
@@ -1038,8 +1090,8 @@ module mrm_tests_hint
     read_time(t0);
     push_hint(t0 + ticks(150.0), 21, 100 * QUARTER_AMPS, units_for(60.0), HPUSH_OK, HEV_ACTED, a);
     push_hint(t0 + ticks(100.0), 22, 60 * QUARTER_AMPS, units_for(80.0), HPUSH_OK, HEV_ACTED, b);
-    push_hint(t0 + ticks(100.0), 23, 150 * QUARTER_AMPS, units_for(20.0), HPUSH_OK,
-              HEV_ACTED_LATE, c);
+    push_hint(t0 + ticks(100.0), 23, 150 * QUARTER_AMPS, units_for(20.0), HPUSH_OK, HEV_ACTED_LATE,
+              c);
     check(hints[a].need == 5 && hints[b].need == 3 && hints[c].need == 7, $sformatf(
           "needs %0d %0d %0d, expected 5 3 7", hints[a].need, hints[b].need, hints[c].need));
 
@@ -1074,8 +1126,8 @@ module mrm_tests_hint
     check_logged_at(c, hints[c].ts - time_t'(lead_max), "hint_order C at its fire");
     check_logged_at(b, hints[b].ts, "hint_order B");
     check_logged_at(a, hints[a].ts, "hint_order A");
-    check(tdiff(hints[c].first_time, hints[b].first_time) < 0 &&
-          tdiff(hints[b].first_time, hints[a].first_time) < 0,
+    check(tdiff(hints[c].first_time, hints[b].first_time) < 0 && tdiff(
+          hints[b].first_time, hints[a].first_time) < 0,
           "outcomes not logged in the order C, B, A");
 
     // Back to two phases one at a time
@@ -1116,12 +1168,17 @@ module mrm_tests_hint
     tb.u_axi.zero_delay = 0;
     check(tb.u_axi.aw_cycle == rise_cycle && tb.u_axi.w_cycle == rise_cycle, $sformatf(
           "HINT_CMD taken %0d/%0d cycles after the internal reset release",
-          tb.u_axi.aw_cycle - rise_cycle, tb.u_axi.w_cycle - rise_cycle));
+          tb.u_axi.aw_cycle - rise_cycle,
+          tb.u_axi.w_cycle - rise_cycle
+          ));
     tb.u_lib.rd_check(A_HINT_CMD, HPUSH_PREFETCH_OFF, 32'h7, "result of the push at reset");
     hint_status(live, logged, sticky);
     check(live == 0 && logged == 0 && sticky == (1 << (STICKY_PREFETCH_OFF - 16)), $sformatf(
-          "HINT_STATUS after the push at reset: live %0d logged %0d sticky 0x%02h", live, logged,
-          sticky));
+          "HINT_STATUS after the push at reset: live %0d logged %0d sticky 0x%02h",
+          live,
+          logged,
+          sticky
+          ));
     tb.u_lib.wr(A_HINT_STATUS, 32'h1F << 16);
 
     // With prefetch on the time base has just restarted, and the rail is off
@@ -1146,7 +1203,7 @@ module mrm_tests_hint
     int     live;
     int     logged;
     int     sticky;
-    longint lead[NPH];
+    longint lead        [NPH];
     longint lead_max;
     time_t  t0;
     time_t  cancel_time;
@@ -1162,8 +1219,7 @@ module mrm_tests_hint
     push_ahead(-5.0, 2, 100.0, 40.0, HPUSH_OK, HEV_ACTED_LATE, past_late);
     tb.u_lib.wait_cycles(COUNT_SETTLE);
     check(tb.u_dut.prearm[4:0] == 5'h1F && int'(tb.u_dut.n_target) >= 5, $sformatf(
-          "late past hint: pre-activation 0x%02h, target %0d", tb.u_dut.prearm,
-          tb.u_dut.n_target));
+          "late past hint: pre-activation 0x%02h, target %0d", tb.u_dut.prearm, tb.u_dut.n_target));
 
     // Inside its lead time
     push_ahead(15.0, 3, 150.0, 20.0, HPUSH_OK, HEV_ACTED_LATE, in_lead);
@@ -1185,8 +1241,8 @@ module mrm_tests_hint
     cancel_hint(5, 0);
     tb.u_lib.wait_us(2.0);
     check(hold_seen == '0 && prearm_seen == '0, $sformatf(
-          "cancel before the fire: holds 0x%02h pre-activations 0x%02h seen", hold_seen,
-          prearm_seen));
+          "cancel before the fire: holds 0x%02h pre-activations 0x%02h seen", hold_seen, prearm_seen
+          ));
 
     // Cancel after the fire and the pre-activation, before T
     read_leads(lead, lead_max);
@@ -1199,8 +1255,10 @@ module mrm_tests_hint
     cancel_hint(6, 0);
     tb.u_lib.wait_cycles(COUNT_SETTLE);
     check(tb.u_dut.hold == '0 && tb.u_dut.prearm == '0, $sformatf(
-          "cancel after the fire: holds 0x%02h pre-activations 0x%02h left", tb.u_dut.hold,
-          tb.u_dut.prearm));
+          "cancel after the fire: holds 0x%02h pre-activations 0x%02h left",
+          tb.u_dut.hold,
+          tb.u_dut.prearm
+          ));
     check_outcomes("hint_edge cancels");
     wait_settled(2, 300.0, ok);
 
@@ -1216,9 +1274,10 @@ module mrm_tests_hint
     check(live == 16, $sformatf("%0d live hints, expected 16", live));
     push_hint(t0 + ticks(7000.0), 30, 60 * QUARTER_AMPS, 4, HPUSH_FULL, 0, index);
     hint_status(live, logged, sticky);
-    check(live == 16 && sticky == ((1 << (STICKY_FULL - 16)) | (1 << (STICKY_TAG_LIVE - 16)) |
-                                   (1 << (STICKY_TOO_FAR - 16))), $sformatf(
-          "full table: live %0d sticky 0x%02h", live, sticky));
+    check(
+        live == 16 && sticky == ((1 << (STICKY_FULL - 16)) | (1 << (STICKY_TAG_LIVE - 16)) |
+                                   (1 << (STICKY_TOO_FAR - 16))),
+        $sformatf("full table: live %0d sticky 0x%02h", live, sticky));
 
     // The tag is free again once its hint has left
     cancel_hint(7, 0);
@@ -1275,8 +1334,12 @@ module mrm_tests_hint
       hint_status(live, logged, sticky);
     end while (logged + 4 < EVLOG_DEPTH && fills < 40);
     check(live == 4 && logged == 1 + fills && sticky == 0, $sformatf(
-          "after the fill: live %0d logged %0d sticky 0x%02h, expected 4, %0d and 0", live, logged,
-          sticky, 1 + fills));
+          "after the fill: live %0d logged %0d sticky 0x%02h, expected 4, %0d and 0",
+          live,
+          logged,
+          sticky,
+          1 + fills
+          ));
 
     // A miss now tells whether the acted hint still holds an entry back
     tb.u_lib.wr(A_HINT_CANCEL, 32'd63);
@@ -1284,8 +1347,9 @@ module mrm_tests_hint
     hint_status(live, logged, sticky);
     reserve = (drops == 1) ? 4 : 3;
     if (reserve == 3) cancel_miss_expected++;
-    $display("figure: hint_log: %0d entries logged, %0d held back for 4 live hints of which 3 have no outcome",
-             logged, EVLOG_DEPTH - logged);
+    $display(
+        "figure: hint_log: %0d entries logged, %0d held back for 4 live hints of which 3 have no outcome",
+        logged, EVLOG_DEPTH - logged);
     check((drops == 1 && logged == 1 + fills) || (drops == 0 && logged == 2 + fills), $sformatf(
           "CANCEL_MISS with %0d free entries: drops %0d logged %0d", 4 - reserve, drops, logged));
 
@@ -1334,12 +1398,12 @@ module mrm_tests_hint
   // hint_late: a period change and a phase fault between the fire and T
   // ---------------------------------------------------------------------------
   task automatic hint_late();
-    bit     ok;
-    int     index;
-    longint lead[NPH];
-    longint lead_max;
-    time_t  fire_time;
-    logic [NPH-1:0] on_at_t;
+    bit               ok;
+    int               index;
+    longint           lead      [NPH];
+    longint           lead_max;
+    time_t            fire_time;
+    logic   [NPH-1:0] on_at_t;
 
     auto_defaults(25);
     dwell = 7200;
@@ -1428,7 +1492,7 @@ module mrm_tests_hint
     int     before_wrap;
     int     past;
     int     index;
-    longint lead[NPH];
+    longint lead        [NPH];
     longint lead_max;
     time_t  base;
     time_t  t0;
@@ -1454,7 +1518,8 @@ module mrm_tests_hint
     push_hint(t0 - time_t'(1000), 3, 40 * QUARTER_AMPS, units_for(200.0), HPUSH_OK, HEV_ACTED,
               past);
     push_hint(t0 + (time_t'(1) << 46) + time_t'(1 << 20), 4, 4, 4, HPUSH_TOO_FAR, 0, index);
-    check(hints[after_wrap].ts < t0 && hints[before_wrap].ts > t0, "stimulus: T values do not straddle the wrap");
+    check(hints[after_wrap].ts < t0 && hints[before_wrap].ts > t0,
+          "stimulus: T values do not straddle the wrap");
 
     // The hint before the wrap fires first, then the one after it, still
     // before the wrap
@@ -1484,10 +1549,10 @@ module mrm_tests_hint
   // hint_rampout: a step, a hint and a re-add around the ramp-out
   // ---------------------------------------------------------------------------
   // State changes of phase 2, with the weight just before and just after each
-  int   state_trace[$];
-  int   weight_before[$];
-  int   weight_after[$];
-  bit   trace_on = 0;
+  int state_trace[$];
+  int weight_before[$];
+  int weight_after[$];
+  bit trace_on = 0;
   logic [2:0] trace_state_r;
   logic [WEIGHT_W-1:0] trace_weight_r;
 
@@ -1518,15 +1583,18 @@ module mrm_tests_hint
     end
     text = "";
     foreach (state_trace[k])
-    text = {text, $sformatf(" %0d (weight %0d to %0d)", state_trace[k], weight_before[k],
-                            weight_after[k])};
+      text = {
+        text,
+        $sformatf(" %0d (weight %0d to %0d)", state_trace[k], weight_before[k], weight_after[k])
+      };
     $display("figure: hint_rampout %s: phase 2 states from RAMP_OUT%s", what, text);
-    check(state_trace.size() >= 1 && state_trace[0] == PH_RAMP_IN && weight_before[0] > 0 &&
-          weight_after[0] == weight_before[0], $sformatf(
-          "%s: phase 2 did not turn back at its weight:%s", what, text));
+    check(
+        state_trace.size() >= 1 && state_trace[0] == PH_RAMP_IN && weight_before[0] > 0 &&
+          weight_after[0] == weight_before[0],
+        $sformatf("%s: phase 2 did not turn back at its weight:%s", what, text));
     foreach (state_trace[k])
-    check(state_trace[k] == PH_RAMP_IN || state_trace[k] == PH_ON, $sformatf(
-          "%s: phase 2 went to state %0d", what, state_trace[k]));
+      check(state_trace[k] == PH_RAMP_IN || state_trace[k] == PH_ON, $sformatf(
+            "%s: phase 2 went to state %0d", what, state_trace[k]));
   endtask
 
   task automatic hint_rampout();
@@ -1535,7 +1603,7 @@ module mrm_tests_hint
     int     state;
     int     weight;
     int     wake;
-    longint lead[NPH];
+    longint lead            [NPH];
     longint lead_max;
     longint leave_cycle;
     longint fall_cycle;
@@ -1564,8 +1632,7 @@ module mrm_tests_hint
     tb.u_lib.set_load(30.0, 5.0, 0);
     wait_state(2, PH_RAMP_OUT, 300.0, ok);
     trace_start();
-    push_ahead(real'(lead[2] + 2 * 360) / CYCLES_PER_US, 1, 60.0, 20.0, HPUSH_OK, HEV_ACTED,
-               index);
+    push_ahead(real'(lead[2] + 2 * 360) / CYCLES_PER_US, 1, 60.0, 20.0, HPUSH_OK, HEV_ACTED, index);
     wait_state(2, PH_ON, 60.0, ok);
     trace_on = 0;
     check_turn_back("hint");
@@ -1586,16 +1653,19 @@ module mrm_tests_hint
     leave_cycle = tb.u_lib.cycle_r;
     @(posedge i_clk iff !tb.o_phase_en[2]);
     fall_cycle = tb.u_lib.cycle_r;
-    $display("figure: hint_rampout enable fell %0d ticks after phase 2 left the switching set (P + 1 = %0d)",
-             fall_cycle - leave_cycle, int'(tb.u_dut.cfg.period) + 1);
-    check(fall_cycle - leave_cycle >= int'(tb.u_dut.cfg.period) + 1 &&
-          fall_cycle - leave_cycle <= int'(tb.u_dut.cfg.period) + 3, $sformatf(
-          "enable fell %0d ticks after the phase left the switching set", fall_cycle - leave_cycle));
+    $display(
+        "figure: hint_rampout enable fell %0d ticks after phase 2 left the switching set (P + 1 = %0d)",
+        fall_cycle - leave_cycle, int'(tb.u_dut.cfg.period) + 1);
+    check(
+        fall_cycle - leave_cycle >= int'(tb.u_dut.cfg.period) + 1 &&
+          fall_cycle - leave_cycle <= int'(tb.u_dut.cfg.period) + 3,
+        $sformatf(
+        "enable fell %0d ticks after the phase left the switching set", fall_cycle - leave_cycle));
     tb.u_axi.zero_delay = 1;
     hints.push_back('{tag: 2, ts: t0, load: 60 * QUARTER_AMPS, duration: units_for(60.0),
-                      need: 3, push_cycle: tb.u_lib.cycle_r, push_time: now(),
-                      outcome_exp: HEV_ACTED_LATE, first: 0, first_time: '0, extra: 0,
-                      events: 0});
+                    need: 3, push_cycle: tb.u_lib.cycle_r, push_time: now(),
+                    outcome_exp: HEV_ACTED_LATE, first: 0, first_time: '0, extra: 0, events: 0
+                    });
     index = hints.size() - 1;
     tb.u_lib.wr(A_HINT_CMD, data_t'((units_for(60.0) << 16) | ((60 * QUARTER_AMPS) << 6) | 2));
     tb.u_axi.zero_delay = 0;
@@ -1605,18 +1675,21 @@ module mrm_tests_hint
     ready_low_cycle = tb.u_lib.cycle_r;
     @(posedge i_clk iff tb.o_phase_en[2]);
     rise_cycle = tb.u_lib.cycle_r;
-    $display("figure: hint_rampout re-add: enable low %0d ticks (OFF_MIN %0d), ready seen low %0d ticks after the fall",
-             rise_cycle - fall_cycle, off_min, ready_low_cycle - fall_cycle);
+    $display(
+        "figure: hint_rampout re-add: enable low %0d ticks (OFF_MIN %0d), ready seen low %0d ticks after the fall",
+        rise_cycle - fall_cycle, off_min, ready_low_cycle - fall_cycle);
     check(rise_cycle - fall_cycle >= off_min && rise_cycle > ready_low_cycle, $sformatf(
-          "enable back %0d ticks after it fell, ready low after %0d", rise_cycle - fall_cycle,
-          ready_low_cycle - fall_cycle));
+          "enable back %0d ticks after it fell, ready low after %0d",
+          rise_cycle - fall_cycle,
+          ready_low_cycle - fall_cycle
+          ));
     wait_state(2, PH_ON, 60.0, ok);
     read_phase_status(2, state, weight, wake);
     $display("figure: hint_rampout wake latency read back %0d ticks for a 13 us wake (%0d)", wake,
              int'(13.0 * CYCLES_PER_US));
     check(wake >= 4680 && wake <= 4686, $sformatf("wake latency %0d, expected 4680 to 4686", wake));
-    check(state == PH_ON && weight == 8, $sformatf("PHASE_STATUS[2] state %0d weight %0d", state,
-                                                     weight));
+    check(state == PH_ON && weight == 8, $sformatf(
+          "PHASE_STATUS[2] state %0d weight %0d", state, weight));
     wait_time(hint_end(index) + time_t'(100));
     check_outcomes("hint_rampout re-add");
     check_logged_at_push(index, "hint_rampout re-add");
@@ -1640,8 +1713,8 @@ module mrm_tests_hint
     auto_defaults(25);
     dwell = 7200;
     tb.u_lib.fp_entry = 10 * MV_E;
-    tb.u_lib.fp_exit  = 8 * MV_E;
-    tb.u_lib.fp_time  = tb.u_loop.arg_int("FP_TIME", 'h0010_0001);
+    tb.u_lib.fp_exit = 8 * MV_E;
+    tb.u_lib.fp_time = tb.u_loop.arg_int("FP_TIME", 'h0010_0001);
     auto_start(60.0, 3, ok);
     if (!ok) return;
 
@@ -1656,22 +1729,23 @@ module mrm_tests_hint
       tb.u_lib.wait_us(0.2);
       mrm_plant_set("vref", VREF_V);
       tb.u_lib.wait_us(11.8);
-      check(int'(tb.u_dut.n_target) == 3, $sformatf("count %0d during the fast-path kicks",
-                                                    tb.u_dut.n_target));
+      check(int'(tb.u_dut.n_target) == 3, $sformatf(
+            "count %0d during the fast-path kicks", tb.u_dut.n_target));
     end
     kick_end = tb.u_lib.cycle_r;
     @(posedge i_clk iff int'(tb.u_dut.n_target) < 3 || tb.u_lib.cycle_r > kick_end + 8 * dwell);
     shed_cycle = tb.u_lib.cycle_r;
     last_fast  = fast_cycle;
-    $display("figure: shed_fast: %0d kicks, %0d fast-path rises, %0d decisions held by the fast path, shed %0d ticks after the kicks and %0d after the last fast-path cycle (DWELL %0d)",
-             kicks, tb.u_dut.u_checker.fast_rises, fast_holds - holds_before,
-             shed_cycle - kick_end, shed_cycle - last_fast, dwell);
+    $display(
+        "figure: shed_fast: %0d kicks, %0d fast-path rises, %0d decisions held by the fast path, shed %0d ticks after the kicks and %0d after the last fast-path cycle (DWELL %0d)",
+        kicks, tb.u_dut.u_checker.fast_rises, fast_holds - holds_before, shed_cycle - kick_end,
+        shed_cycle - last_fast, dwell);
     check(fast_holds > holds_before, "no shed decision was held by the fast path");
     check(int'(tb.u_dut.n_target) == 2, "no shed after the fast path stopped");
     check(shed_cycle - last_fast > dwell && shed_cycle - last_fast <= dwell + 360 + 32, $sformatf(
           "shed %0d ticks after the fast path", shed_cycle - last_fast));
-    check(tb.u_dut.u_checker.fast_rises >= kicks, $sformatf("%0d fast-path rises for %0d kicks",
-                                                             tb.u_dut.u_checker.fast_rises, kicks));
+    check(tb.u_dut.u_checker.fast_rises >= kicks, $sformatf(
+          "%0d fast-path rises for %0d kicks", tb.u_dut.u_checker.fast_rises, kicks));
     tb.u_lib.wait_us(20.0);
     report_monitors("shed_fast");
     finish("shed_fast");
@@ -1695,8 +1769,8 @@ module mrm_tests_hint
     tb.u_loop.wait_switching(8, 100.0, ok);
     $display("figure: auto_count: 18 A to 100 A at 1 A/ns added up to %0d phases in one step",
              max_add_jump);
-    check(max_add_jump >= 3, $sformatf("largest add %0d phases, expected several at once",
-                                       max_add_jump));
+    check(max_add_jump >= 3, $sformatf(
+          "largest add %0d phases, expected several at once", max_add_jump));
     tb.u_lib.wait_us(20.0);
 
     // Down to 46 A: sheds to 5, where the hysteresis holds above ADD_TH[4]
@@ -1721,8 +1795,7 @@ module mrm_tests_hint
     tb.u_lib.wait_us(20.0);
     report_monitors("auto_count");
     check(shed_steps == 6, $sformatf("%0d sheds, expected 8 to 5 and 5 to 2", shed_steps));
-    check(count_errors == 0, $sformatf("%0d count decisions differ from the rules",
-                                       count_errors));
+    check(count_errors == 0, $sformatf("%0d count decisions differ from the rules", count_errors));
     finish("auto_count");
   endtask
 

@@ -4,6 +4,7 @@ dv/tb/mrm_axil_master.sv
 dv/tb/mrm_sense_checker.sv
 dv/tb/mrm_dpwm_checker.sv
 dv/tb/mrm_top_checker.sv
+dv/tb/mrm_cover.sv
 dv/tb/mrm_test_lib.sv
 dv/tb/mrm_tests_regs.sv
 dv/tb/mrm_tests_loop.sv

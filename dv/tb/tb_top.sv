@@ -206,7 +206,7 @@ module tb;
       "bank_steady_error", "imon_same_cycle", "random_init", "reset_traffic":
       return 300_000;
       "vin_uv_division": return 100_000;
-      "skip_soft_start": return 400_000;
+      "skip_soft_start": return 200_000;
       default:        return 100_000;
     endcase
   endfunction
