@@ -62,24 +62,50 @@ C reference model bit for bit. The RTL is SystemVerilog at one clock of
 
 ## Build and test
 
-The test command is `make test`. CI runs `bash .ci/run`, which calls
-`make lint`, `make elab` and `make test`.
+The test command is `make test`. CI runs `bash .ci/run`, which installs the
+distribution packages it needs and calls `make lint`, `make elab`,
+`make test` and `make mutants`.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the shipped file list `rtl/mrm.f` |
-| `make test` | Unit benches and top-level tests in the simulator, in parallel |
-| `make test-verilator` | The same tests in Verilator |
+| `make lint` | Verilator `-Wall` and slang on the shipped file list `rtl/mrm.f`, waivers with reasons in `rtl/lint_waivers.vlt` |
+| `make test` | Every line of `dv/tests/cases/tests.txt` (unit benches, the C model test and top-level tests against the plant) in the simulator, in parallel |
+| `make test-verilator` | The same list in Verilator |
 | `make elab` | Elaboration check by the synthesis tool: no latch, loop, undriven or multiply driven net |
-| `make synth` | Synthesis and timing at the ASAP7 slow corner, 360 MHz |
+| `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.txt`, each against its test, with the equivalence proofs of survivors |
+| `make synth` | Synthesis and timing of the whole block at the ASAP7 slow corner, 360 MHz |
 
 The simulator, synthesis, layout and equivalence tools are named only in
-`tools/`.
+`tools/`, whose README gives their versions and the step each one runs. The
+layout target (`make pnr`) is not written yet.
 
 ## Measured results
 
-No figure has been measured yet.
+The figures below were measured in simulation against the C plant, or by the
+synthesis tool, with the make target named in each row.
+
+| Figure | Target | Measured | Target that measured it |
+|---|---|---|---|
+| Static accuracy, mean Vout minus the load-line setpoint over 200 us, 5 to 240 A, 10.8 to 13.2 V, load line on and off | within 0.5 mV | -0.008 to +0.034 mV | `make test` (`top_static_acc_*`) |
+| Current sharing above 50% load, +-10% DCR, +-3% sense gain, calibrated | within 3% of the mean | 1.84% at 120 A, 1.06% at 240 A | `make test` (`top_sharing_*`) |
+| Hinted step 40 to 200 A at 1 A/ns, two phases, hint 60 us ahead | at most 30 mV | 18.9 mV and 16.1 mV (two seeds) | `make test` (`top_hint_step*`) |
+| The same step without a hint | reported only | 47.7 mV | `make test` (`top_nohint_step`) |
+| Sample to duty command | at most 20 cycles | 12 cycles | `make test` (`top_loop_fixed_*`) |
+| Compensator duty against its double-precision twin, 100,000 unsaturated updates | within 2 LSB | 0.64 LSB | `make test` (`comp`) |
+| IMON strobe to the end of a pulse over the limit | at most 5 cycles | 2 cycles | `make test` (`top_overload_*`, `top_imon_same_cycle`) |
+| Divider, exhaustive at 10 bits and 200,000 random full-width operands | q x d + r = a, r < d | no error | `make test` (`div_srt4`) |
+| Synthesis at 2.78 ns, ASAP7 slow corner, by the tool's layout estimate | no negative slack | +10 ps, 67,317 cells, 12,492 registers | `make synth` |
 
 ## Known issues
 
-No test has run yet.
+The tests that fail on the present design are listed in
+`dv/tests/cases/known_issues.txt`. They run in every `make test` and are
+reported, but do not fail it.
+
+| Item | Reason |
+|---|---|
+| `top_skip_soft_start` fails | With one phase at 400 kHz, skip mode and 5 A, the converter is in discontinuous conduction, where the duty that holds 0.75 V is about a quarter below FF. The loop closes at u = 0 and the integrator of that bank needs about 170 us to get there, so Vout drifts to +43 mV after soft start. The soft-start ramp itself stays below +10 mV only with SS_STEP 16 (at 64 it reached +13 mV). |
+| Overload recovery | After 15 us in current limit the output overshoots by about 65 mV on recovery, because the integrator freezes on a duty clamp but not while phases are truncated. A 25 us overload at 1 MHz tripped OV on recovery. |
+| Timing is an estimate | The +10 ps slack comes from the synthesis tool's estimate of the layout. No place and route, equivalence check or gate-level simulation has been run. |
+| Verilator runs of the top-level tests | The top-level testbench builds in Verilator but takes about 8 minutes, and the full list has not been run there. |
+| Top checker and a rail start | The checker reports a false loop-state mismatch when RAIL_EN is written while an update of the OFF state is in flight. Tests write RAIL_EN after a duty strobe to avoid it. |
