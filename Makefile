@@ -11,7 +11,7 @@ TESTS     ?= .
 
 include tools/tools.mk
 
-.PHONY: all lint test test-verilator elab synth mutants clean
+.PHONY: all lint test test-verilator elab synth mutants formal clean
 
 all: lint test elab
 
@@ -36,6 +36,12 @@ test-verilator:
 # ---------------------------------------------------------------------------
 mutants:
 	BUILD_DIR=$(CURDIR)/$(BUILD)/mutants dv/mutants/run.sh
+
+# ---------------------------------------------------------------------------
+# Formal proofs of the units at small sizes
+# ---------------------------------------------------------------------------
+formal:
+	BUILD_DIR=$(CURDIR)/$(BUILD)/formal dv/formal/run.sh
 
 # ---------------------------------------------------------------------------
 # Elaboration check

@@ -57,6 +57,7 @@ C reference model bit for bit. The RTL is SystemVerilog at one clock of
   access rules.
 - Design Review (`doc/design_review.rst`): faults found in the plan and the
   tests that cover them.
+- Formal Proofs (`doc/formal.rst`): what each proof shows and its size.
 - Register header for software: `sw/mrm_regs.h`.
 - Team tools and versions: `tools/README.rst`.
 
@@ -64,7 +65,7 @@ C reference model bit for bit. The RTL is SystemVerilog at one clock of
 
 The test command is `make test`. CI runs `bash .ci/run`, which installs the
 distribution packages it needs and calls `make lint`, `make elab`,
-`make test` and `make mutants`.
+`make test`, `make mutants` and `make formal`.
 
 | Target | What it runs |
 |---|---|
@@ -73,6 +74,7 @@ distribution packages it needs and calls `make lint`, `make elab`,
 | `make test-verilator` | The same list in Verilator |
 | `make elab` | Elaboration check by the synthesis tool: no latch, loop, undriven or multiply driven net |
 | `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.txt`, each against its test, with the equivalence proofs of survivors |
+| `make formal` | SymbiYosys proofs of the divider, bus slave, DPWM phase, hint table and scheduler at small sizes (Formal Proofs, `doc/formal.rst`) |
 | `make synth` | Synthesis and timing of the whole block at the ASAP7 slow corner, 360 MHz |
 
 The simulator, synthesis, layout and equivalence tools are named only in
