@@ -2,15 +2,34 @@
 # protect_loop.eqy : protection against a copy with one mutant
 # =============================================================================
 
+# Every flop is split into an input for its state and an output for its next
+# value. The one partition then compares next state and outputs for every
+# state, reachable or not, in a single solver run.
 [gold]
 read_slang -D SYNTHESIS --top mrm_protect gold/rtl/mrm_pkg.sv gold/rtl/mrm_reg_pkg.sv gold/rtl/mrm_protect.sv
 prep -top mrm_protect
+dffunmap
+expose -dff -evert-dff
 
 [gate]
 read_slang -D SYNTHESIS --top mrm_protect gate/rtl/mrm_pkg.sv gate/rtl/mrm_reg_pkg.sv gate/rtl/mrm_protect.sv
 prep -top mrm_protect
+dffunmap
+expose -dff -evert-dff
 
-# Every register and named net is matched by name
-[strategy sat]
-use sat
-depth 5
+# Ports only: primary inputs and outputs and the split flops
+[match *]
+nodefault
+gold-match i_*
+gold-match o_*
+gold-match *\.[cdq]
+
+[partition *]
+merge *
+
+# A counterexample is replayed with the yosys simulator, because the SMT
+# replay takes minutes on a table this wide.
+[strategy pdr]
+use sby
+engine abc pdr
+option vcd_sim on
