@@ -110,6 +110,5 @@ reported, but do not fail it.
 | Overload recovery | After 15 us in current limit the output overshoots by about 65 mV on recovery, because the integrator freezes on a duty clamp but not while phases are truncated. A 25 us overload at 1 MHz tripped OV on recovery. |
 | Timing is an estimate | The +10 ps slack comes from the synthesis tool's estimate of the layout. No place and route, equivalence check or gate-level simulation has been run. |
 | Verilator runs of the top-level tests | The top-level testbench builds in Verilator but takes about 8 minutes, and the full list has not been run there. |
-| Mutant shares of the sense front end, hint scheduler and phase manager | All 30 rows are drawn and 26 are killed or proved equivalent, but four rows of these units (M22, M24, M25, M29: three loop bounds that reach only a missing index, and a saturation compare at its own limit) have no finished equivalence proof yet, so these three shares are not in CI. |
 | Coverage | The Verilator coverage step and the test plan are not finished, so line and branch coverage has not been measured. The cover points of `dv/tb/mrm_cover.sv` are compiled into every top-level run. |
 | Top checker and a rail start | The checker reports a false loop-state mismatch when RAIL_EN is written while an update of the OFF state is in flight. Tests write RAIL_EN after a duty strobe to avoid it. |
