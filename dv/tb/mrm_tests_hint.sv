@@ -1142,13 +1142,13 @@ module mrm_tests_hint
   // ---------------------------------------------------------------------------
   // A push accepted in the first cycle after the internal reset is released
   task automatic first_cycle_push();
-    longint release_cycle;
-    longint rise_cycle;
-    data_t  data;
-    int     live;
-    int     logged;
-    int     sticky;
-    int     index;
+    longint           rise_cycle;
+    logic   [NPH-1:0] enabled;
+    data_t            data;
+    int               live;
+    int               logged;
+    int               sticky;
+    int               index;
 
     tb.u_lib.hold_reset();
     tb.u_lib.wait_cycles(6);
@@ -1159,8 +1159,6 @@ module mrm_tests_hint
       begin
         tb.u_lib.wait_cycles(3);
         tb.u_lib.release_reset();
-        @(posedge i_clk);
-        release_cycle = tb.u_axi.cycle_r;
         while (tb.u_dut.rst_n !== 1'b1) @(posedge i_clk);
         rise_cycle = tb.u_axi.cycle_r;
       end
@@ -1185,8 +1183,14 @@ module mrm_tests_hint
     tb.u_lib.wr(A_CTRL, 32'h1 << CTRL_PREFETCH_EN);
     check(tdiff(now(), time_t'(1000)) < 0, $sformatf("time 0x%012h just after reset", now()));
     push_hint(time_t'(3000), 9, 100 * QUARTER_AMPS, 20, HPUSH_OK, HEV_ACTED_LATE, index);
-    wait_time(hint_end(index) + time_t'(100));
-    check(tb.o_phase_en == '0, "a phase enabled by a hint with the rail off");
+    enabled = '0;
+    while (tdiff(
+        now(), hint_end(index) + time_t'(100)
+    ) < 0) begin
+      enabled |= tb.o_phase_en;
+      @(posedge i_clk);
+    end
+    check(enabled == '0, $sformatf("phases 0x%02h enabled by a hint with the rail off", enabled));
     check(tb.u_dut.hold == '0 && tb.u_dut.prearm == '0, "holds left after the hint ended");
     check_outcomes("push after reset");
     check_logged_at_push(index, "push after reset");
@@ -1194,19 +1198,15 @@ module mrm_tests_hint
   endtask
 
   task automatic hint_edge();
-    bit     ok;
-    int     index;
-    int     past_met;
-    int     past_late;
-    int     in_lead;
-    int     far_index;
-    int     live;
-    int     logged;
-    int     sticky;
-    longint lead        [NPH];
-    longint lead_max;
-    time_t  t0;
-    time_t  cancel_time;
+    bit    ok;
+    int    index;
+    int    past_met;
+    int    past_late;
+    int    in_lead;
+    int    live;
+    int    logged;
+    int    sticky;
+    time_t t0;
 
     first_cycle_push();
     auto_defaults(25);
@@ -1245,13 +1245,11 @@ module mrm_tests_hint
           ));
 
     // Cancel after the fire and the pre-activation, before T
-    read_leads(lead, lead_max);
     push_ahead(50.0, 6, 125.0, 20.0, HPUSH_OK, HEV_RELEASED, index);
     check(hints[index].need == 6, $sformatf("need %0d, expected 6", hints[index].need));
     wait (tb.u_dut.prearm[5]);
     tb.u_lib.wait_us(2.0);
     check(tb.o_phase_en[5] == 1'b1, "rank 5 not woken by the pre-activation");
-    cancel_time = now();
     cancel_hint(6, 0);
     tb.u_lib.wait_cycles(COUNT_SETTLE);
     check(tb.u_dut.hold == '0 && tb.u_dut.prearm == '0, $sformatf(
@@ -1264,7 +1262,7 @@ module mrm_tests_hint
 
     // Duplicate tag, too far, full table
     read_time(t0);
-    push_hint(t0 + ticks(5000.0), 7, 60 * QUARTER_AMPS, 4, HPUSH_OK, HEV_CANCELLED, far_index);
+    push_hint(t0 + ticks(5000.0), 7, 60 * QUARTER_AMPS, 4, HPUSH_OK, HEV_CANCELLED, index);
     push_hint(t0 + ticks(6000.0), 7, 60 * QUARTER_AMPS, 4, HPUSH_TAG_LIVE, 0, index);
     push_hint(t0 + (time_t'(1) << 46) + time_t'(1 << 20), 8, 4, 4, HPUSH_TOO_FAR, 0, index);
     for (int k = 0; k < 15; k++)
@@ -1705,6 +1703,7 @@ module mrm_tests_hint
   task automatic shed_fast();
     bit     ok;
     int     kicks;
+    int     kick_total;
     int     holds_before;
     longint shed_cycle;
     longint last_fast;
@@ -1724,16 +1723,20 @@ module mrm_tests_hint
     tb.u_lib.set_load(5.0, 1000.0, 0);
     tb.u_lib.wait_us(5.0);
     holds_before = fast_holds;
-    for (kicks = 0; kicks < 8; kicks++) begin
+    kick_total = tb.u_loop.arg_int("KICKS", 8);
+    kicks = 0;
+    while (kicks < kick_total) begin
       mrm_plant_set("vref", VREF_V + 0.015);
       tb.u_lib.wait_us(0.2);
       mrm_plant_set("vref", VREF_V);
       tb.u_lib.wait_us(11.8);
       check(int'(tb.u_dut.n_target) == 3, $sformatf(
             "count %0d during the fast-path kicks", tb.u_dut.n_target));
+      kicks++;
     end
     kick_end = tb.u_lib.cycle_r;
-    @(posedge i_clk iff int'(tb.u_dut.n_target) < 3 || tb.u_lib.cycle_r > kick_end + 8 * dwell);
+    while (int'(tb.u_dut.n_target) >= 3 && tb.u_lib.cycle_r <= kick_end + 8 * dwell)
+      @(posedge i_clk);
     shed_cycle = tb.u_lib.cycle_r;
     last_fast  = fast_cycle;
     $display(
