@@ -202,7 +202,8 @@ Offset    Name               Access  Reset       Fields
 ========  =================  ======  ==========  ================================================
 0x100     STATUS             RO      see text    [1:0] loop state (OFF 0, WAIT 1, SOFT_START 2,
                                                  CLOSED 3), [2] FAST, [3] FF_STALE, [4] VIN_UV,
-                                                 [11:8] switching count, [15:12] target count,
+                                                 [5] RAMP_CLOSED (soft start on its closed
+                                                 ramp), [11:8] switching count, [15:12] target count,
                                                  [23:16] usable mask, [31:24] switching mask
 0x104     RAIL_CAUSE         W1C     0           [0] OV, [1] UV, [2] VIN_UV, [3] NO_PHASE
 0x10C     IRQ_EN             RW      0           [3:0] rail causes, [12:8] phase causes (any

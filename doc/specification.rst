@@ -93,10 +93,14 @@ Vin accumulator            u24       Q12.12 of the Vin sample
 VREF register              u16       5/64 mV (78.125 uV), 9600 is 0.75 V
 Load-line resistance RLL   u16       2^-10 mOhm
 Droop                      u17       filtered-error LSB (2^-7 mV)
-Loop error e               s18       filtered-error LSB, positive when Vout is low
-Coefficients ki b0..b2 g   s24       applied with ``term(c, x, 12)``
-Coefficients a1 a2         s24       applied with ``term(c, x, 22)``
-I, P, u                    s24       Q2.22
+Loop error e and ed        s18       filtered-error LSB, positive when Vout is low
+Target offset tgt          s18       filtered-error LSB, target below the setpoint
+Coefficients ki b0..b2 g   s24       scaled by 2^-12
+Coefficients a1 a2         s24       scaled by 2^-22
+Integrator I               s36       Q2.34
+P                          s32       Q2.30
+u, um                      s24       Q2.22
+VREF reciprocal RV         u24       2^38 / (10 x VREF)
 Feedforward FF             u24       Q0.24, Vref / Vin
 Duty D                     u16       Q0.16 of the period
 Soft-start ramp r          u17       Q1.16
@@ -181,15 +185,15 @@ spaced 24 cycles or more are always taken. A sample that arrives sooner is
 dropped and counts in DROP_COUNT, which saturates at 65535. Samples are
 accepted in every loop state.
 
-An update takes the droop, FF and loop state held in the cycle in which its
-sample is accepted. An FF strobed in cycle t (``i_ff_valid``) is used by
-samples accepted in cycle t + 1 or later. The droop of a total-current update
-strobed in cycle t is used by samples accepted in cycle t + 4 or later, and an
-earlier sample uses the droop before it. The new duty leaves the compensator with ``o_duty_valid``
-at most 18 cycles after the sample is accepted, so that the time from the
-ADC strobe at the block port to the duty register of the DPWM is at most 20
-cycles. Every term that uses only past samples is computed after the
-previous update.
+An update takes the droop, FF, reciprocal RV, truncation flag and loop state
+held in the cycle in which its sample is accepted. An FF or RV strobed in
+cycle t is used by samples accepted in cycle t + 1 or later. The droop of a
+total-current update strobed in cycle t is used by samples accepted in cycle
+t + 4 or later, and an earlier sample uses the droop before it. The new duty
+leaves the compensator with ``o_duty_valid`` at most 18 cycles after the
+sample is accepted, so that the time from the ADC strobe at the block port to
+the duty register of the DPWM is at most 20 cycles. Every term that uses only
+past samples is computed after the previous update.
 
 5.2 Loop error and droop
 ------------------------
@@ -198,32 +202,50 @@ At every total-current update the droop is recomputed and then held.
 
 ``droop = LL_EN ? min(rnd(RLL * max(itot, 0), 9), 2^17 - 1) : 0``
 
-The loop error of update n is
+The deviation of update n from the load-line setpoint (Vref - RLL x I) is
 
-``e[n] = sat(-(err_filt[n] + droop), 18)``
+``ed[n] = sat(-(err_filt[n] + droop), 18)``
 
-so a positive e means Vout is below its load-line setpoint
-(Vref - RLL x I).
+and the loop error is taken from the loop's own target, which lies tgt below
+the setpoint (section 5.5).
+
+``e[n] = sat(-(err_filt[n] + droop) - tgt[n], 18)``
+
+A positive e means Vout is below its target. Outside the closed ramp tgt is
+zero, so e equals ed.
 
 5.3 Control law
 ---------------
 
-The law is a parallel form with an explicit integrator. With the coefficients
-of the active bank,
+The law is a parallel form with an explicit integrator. I is s36 (Q2.34) and
+holds every ki x e product exactly. P is s32 (Q2.30), eight bits finer than u,
+so that the rounding of its recursion stays far below one LSB of u. With the
+coefficients of the active bank,
 
-``P[n] = sat(term(b0, e[n], 12) + term(b1, e[n-1], 12) + term(b2, e[n-2], 12)
-- term(a1, P[n-1], 22) - term(a2, P[n-2], 22), 24)``
+``P[n] = sat(term(b0, e[n], 4) + term(b1, e[n-1], 4) + term(b2, e[n-2], 4)
+- term(a1, P[n-1], 22) - term(a2, P[n-2], 22), 32)``
 
-``inc = term(ki, e[n], 12)``
+``inc = ki * e[n]`` (exact, Q2.34)
 
-``I[n] = freeze ? I[n-1] : sat(I[n-1] + inc, 24)``
+``I[n] = freeze ? I[n-1] : sat(I[n-1] + inc, 36)``
 
-``u[n] = sat(I[n] + P[n], 24)``
+``u[n] = sat(rnd(I[n] + (P[n] << 4), 12), 24)``
 
-The sum inside P is exact before the one saturation. The integrator freezes
-when the fast path is active after this sample (section 5.6), when the
-previous update clamped the duty high and inc is positive, or when the
-previous update clamped the duty low and inc is negative.
+The sum inside P is exact before the one saturation, and so is the sum inside
+u before its rounding. The integrator freezes in any of these cases:
+
+* the fast path is active after this sample (section 5.6);
+* the previous update clamped the duty high and inc is positive;
+* the previous update clamped the duty low and inc is negative;
+* the truncation flag T[n] of this update is set and inc is positive.
+
+T[n] is set when ``i_truncated`` of any phase was high in a cycle after the
+cycle in which sample n - 1 was accepted, up to and including the cycle in
+which sample n is accepted. Protection registers it in the cycle of the
+accepted sample (``o_trunc_flag``), and the first accepted sample after reset
+counts from reset. A truncated pulse delivers less than the duty command, so
+the integrator would otherwise wind up through an overload and overshoot on
+recovery.
 
 5.4 Duty and feedforward
 ------------------------
@@ -235,47 +257,93 @@ previous update clamped the duty low and inc is negative.
 ``D = (Draw > DUTY_MAX) ? DUTY_MAX : (Draw < DUTY_MIN) ? DUTY_MIN : Draw``
 
 The update clamps high when Draw > DUTY_MAX and clamps low when
-Draw < DUTY_MIN. The gain from u to Vout is then Vref at any Vin.
+Draw < DUTY_MIN. The gain from u to Vout is then Vref at any Vin, and the
+u that holds a measured output is its deviation from Vref over Vref.
+
+``um[n] = sat(rnd(err_filt[n] * RV, 16), 24)``
+
+RV is the reciprocal of VREF (section 6.2), so that ``D = FF x (1 + um)`` is
+Vout / Vin. The presets of section 5.5 use um.
 
 5.5 Loop states and soft start
 ------------------------------
 
-The loop has four states. OFF holds I, P, both error and P histories, the
-ramp, the clamp flags and the fast path at zero, and every update gives D = 0.
+The loop has five states. OFF holds I, P, both error and P histories, the
+ramp, the target, the clamp flags and the fast path at zero, and every update
+gives D = 0. Soft start runs in two states: an open ramp of the duty that
+brings the output into the range of the window ADC, and a closed ramp of the
+loop's target from the measured output to the setpoint. The loop is done in
+CLOSED.
 
-===========  ==========================================================================
-State        Left when
-===========  ==========================================================================
-OFF          The rail runs (``i_rail_run``), to WAIT in the next cycle
-WAIT         At an accepted sample with the phases ready (``i_phases_ready``) and FF
-             valid and not stale, to SOFT_START; that sample is the first ramp update
-SOFT_START   At the update whose ramp reaches 1.0, to CLOSED after that update
-CLOSED       Never, except to OFF
-any          The rail stops, to OFF in the next cycle
-===========  ==========================================================================
+The states and the way each is left are listed below.
+
+=============  ====================================================================
+State          Left when
+=============  ====================================================================
+OFF            The rail runs (``i_rail_run``), to WAIT in the next cycle
+WAIT           At an accepted sample with the phases ready (``i_phases_ready``), FF
+               valid and not stale and RV valid, to SS_OPEN; that sample is the
+               first open-ramp update
+SS_OPEN        At the hand-over update, to SS_CLOSED after that update
+SS_CLOSED      At the update whose target offset reaches zero, to CLOSED after
+               that update
+CLOSED         Never, except to OFF
+any            The rail stops, to OFF in the next cycle
+=============  ====================================================================
 
 FF is valid for soft start when an ``i_ff_valid`` has come since the last
 rising edge of ``i_ff_stale`` and ``i_ff_stale`` is low, and a rise of
-``i_ff_stale`` in the same cycle as ``i_ff_valid`` leaves FF not valid. The
-change of state, ``o_ss_skip`` and the new values of I, P and the histories
-appear in the cycle of ``o_duty_valid``. When the rail stops during an update,
-that update completes with the state it started from and writes nothing back,
-and OFF clears the state once no update is in flight.
+``i_ff_stale`` in the same cycle as ``i_ff_valid`` leaves FF not valid. RV is
+valid when ``i_rv_ok`` is high. The change of state, ``o_ss_skip`` and the
+new values of I, P, the histories and the target appear in the cycle of
+``o_duty_valid``. When the rail stops during an update, that update completes
+with the state it started from and writes nothing back, and OFF clears the
+state once no update is in flight.
 
-In WAIT every update gives D = 0. In SOFT_START each update adds SS_STEP to
-the ramp r, limited to 65536, and gives
+In WAIT every update gives D = 0. In SS_OPEN each update adds SS_STEP to the
+ramp r, limited to 65536, and gives
 
 ``D = min((FF * r + 2^23) >> 24, DUTY_MAX)``
 
-The loop closes with I, P and both histories at zero and the clamp flags
-clear, so the first closed update starts from u = 0 and D = FF.
+An SS_OPEN update is the hand-over update when its raw error sample is below
+zero and either above -512 (inside the window ADC's range) or r has reached
+65536. It gives its ramp duty, and then the loop is preset so that the first
+closed update continues the duty being applied, or gives Vout / Vin where the
+ramp has built less than the measured output needs (a pre-biased output).
 
-During SOFT_START the DPWM uses diode emulation whatever SKIP_EN says, and
-``o_ss_skip`` is set at each SOFT_START update whose raw error sample is zero
-or more (Vout at or above Vref). The update that closes the loop, and every
-update in another state, clears it. While it is set the DPWM skips every pulse. This
-keeps a pre-charged output from being sunk through the low-side switches, and
-keeps a lightly loaded output from overcharging under open-loop duty.
+``uc = (r << 6) - 2^22``, the u that gives the ramp duty
+
+``I = max(uc, um[n]) << 12``, ``P[n] = P[n-1] = 0``, ``e[n] = e[n-1] = 0``
+
+``tgt = ed[n]``, ``tstep = (10 * VREF * SS_STEP + 2^15) >> 16``
+
+The clamp flags are cleared. VREF and SS_STEP are taken in the hand-over
+update, and tstep is held until the loop is done. Because tgt starts at the
+measured deviation, the first closed update sees an error near zero.
+
+Each SS_CLOSED update first moves the target offset by tstep towards zero,
+without passing it, and then runs the law of sections 5.2 to 5.4 with that
+tgt. tstep is the ramp step SS_STEP expressed in e units (10 x VREF is Vref in
+filtered-error LSB), so the target climbs at the rate of the open ramp. The
+first SS_CLOSED update whose moved tgt is zero is the last one, and the loop
+is CLOSED after it. An output pre-biased above the setpoint is not brought
+down by the ramp. The open ramp skips every pulse while the output is above
+Vref, and the hand-over waits until the load has brought it below Vref.
+
+During SS_OPEN and SS_CLOSED the DPWM uses diode emulation whatever SKIP_EN
+says. ``o_ss_skip`` is set at each SS_OPEN update whose raw error sample is
+zero or more (Vout at or above Vref), and every other update clears it. While
+it is set the DPWM skips every pulse. This keeps a pre-charged output from
+being sunk through the low-side switches, and keeps a lightly loaded output
+from overcharging under open-loop duty. Diode emulation is released, and
+undervoltage counted (section 11.2), only in CLOSED. The duty of a lightly
+loaded phase in diode emulation is lower than the duty of continuous
+conduction, so when SKIP_EN is clear the last SS_CLOSED update is followed by
+a second preset that raises u to the measured output where it is lower.
+
+``u' = max(u[n], um[n])``, ``I[n] = sat((u' << 12) - (P[n] << 4), 36)``
+
+With SKIP_EN set, u' = u[n] and I is kept.
 
 5.6 Fast path
 -------------
@@ -302,10 +370,14 @@ through the DPWM (section 9.6).
 5.7 Precision
 -------------
 
-The compensator output is the duty command D. Over any run of 100,000 updates
-in which nothing saturates, D stays within 2 LSB (2^-15 of the period) of a
-double-precision twin of the law that computes D = FF x (1 + u) without
-rounding or saturation.
+The compensator output is u, and through it the duty command D. A
+double-precision twin of the law computes u = I + P and D = FF x (1 + u)
+without rounding or saturation, from the same e and coefficients. Over any run
+of 100,000 updates in which nothing saturates and nothing freezes, u stays
+within 2 LSB of Q2.22 of the twin and D within 2 LSB (2^-15 of the period).
+The integrator adds exact products, so it does not drift from the twin. Each
+P term is rounded to 2^-31, eight bits below one LSB of u, which leaves room
+for the gain of the P recursion.
 
 5.8 Coefficient banks
 ---------------------
@@ -314,28 +386,37 @@ Four banks each hold ki, b0, b1, b2, a1, a2 and g, where g is the DC gain of
 P from e (``(b0 + b1 + b2) / (1 + a1 + a2)``, scaled like b0). Software writes a
 shadow set and commits it to one bank with a single write. The active bank is
 the one that the phase manager selects from BANK_MAP for the switching phase
-count.
+count. The loop runs its law in SS_CLOSED and CLOSED, the closed states.
 
 A bank change (``i_bank_change``) or a commit in cycle t takes effect at the
 end of the first update whose sample is accepted after cycle t, once that
-update has given its duty. When the loop is not CLOSED a request takes effect
-in the cycle after it, and an update that is already under way when the loop
-leaves CLOSED applies nothing. A commit to a bank that is not active
-only writes the bank. A bank change, or a commit to the active bank, while
-CLOSED re-initializes the state from update n so that the duty does not step
-while the error is steady.
+update has given its duty. When the loop is not in a closed state a request
+takes effect in the cycle after it, and an update that is already under way
+when the loop leaves the closed states applies nothing. A commit to a bank
+that is not active only writes the bank. A bank change, or a commit to the
+active bank, in a closed state re-initializes the state from update n so that
+the duty does not step while the error is steady.
 
-``Pdc = sat(term(g, e[n], 12), 24)``
+``Pdc = sat(term(g, e[n], 4), 32)``
 
-``P[n] = P[n-1] = Pdc``, ``e[n-1] = e[n]``, ``I[n] = sat(u[n] - Pdc, 24)``
+``P[n] = P[n-1] = Pdc``, ``e[n-1] = e[n]``
 
-Every bank change request re-initializes while CLOSED, even to the bank that
-is already active. Requests still pending when the loop leaves CLOSED apply at
-once without re-initialization. A commit while one is pending is ignored, and
-the register file refuses it.
+``I[n] = sat((u'[n] << 12) - (Pdc << 4), 36)``, and ``I[n] = min(that, I[n])``
+when T[n] is set
+
+Here u'[n] is u[n], or the value of the second preset of section 5.5 when the
+re-initialization meets it at the last SS_CLOSED update. While the truncation
+freeze holds, a change of bank never raises I. At the hand-over update the
+loop is not yet closed, so a request there applies at once and the hand-over
+preset stands.
+
+Every bank change request re-initializes in a closed state, even to the bank
+that is already active. Requests still pending when the loop leaves the
+closed states apply at once without re-initialization. A commit while one is
+pending is ignored, and the register file refuses it.
 
 Update n + 1 then runs the law with the new coefficients. With a steady e it
-gives P = Pdc and u = u[n]. A bank change and a commit that meet at one
+gives P = Pdc and u = u'[n]. A bank change and a commit that meet at one
 boundary give one re-initialization with the committed coefficients.
 
 6 Divider
@@ -370,23 +451,33 @@ sets only the divide-by-zero flag.
 6.2 Clients
 -----------
 
-One divider with DVD_W = 40, DVS_W = 16 and Q_W = 24 serves two clients, one
+One divider with DVD_W = 40, DVS_W = 16 and Q_W = 24 serves three clients, one
 division at a time. Each client holds at most one pending request, and a newer
-request from the same client replaces the pending operands. When both are
-pending, the feedforward client goes first.
+request from the same client replaces the pending operands. When several are
+pending, the feedforward client goes first, then the sharing client, then the
+reciprocal client. The clients are listed below.
 
-==========  ==============================================  =============================
+==========  ==============================================  =====================================
 Client      Division, rounded quotient                      Requested at
-==========  ==============================================  =============================
+==========  ==============================================  =====================================
 FF          ``(VREF << 22) / vinf``                         Every filtered Vin sample
 Sharing     ``(max(itot, 0) << 3) / N8``                    Every total-current update
-==========  ==============================================  =============================
+Reciprocal  ``RCP_DIVIDEND / VREF``                         Whenever no reciprocal is valid for
+                                                            the present VREF and none is pending
+==========  ==============================================  =====================================
+
+RCP_DIVIDEND is 27487790694, which is 2^38 / 10 rounded, so RV is
+2^38 / (10 x VREF) and serves the presets of section 5.5. VREF is taken with
+each FF and reciprocal request. ``o_rv_ok`` is high while the newest accepted
+reciprocal was computed from the present VREF, and low from reset until the
+first one is accepted. A VREF below 1639 makes the quotient overflow, so no
+reciprocal is accepted and soft start does not begin.
 
 N8 is the sum of the weights of the switching phases (section 8.3). A sharing
 request with N8 = 0 is ignored and leaves an older pending request in place.
-VREF is taken with each FF request. A result with either flag set is
-discarded. ``o_ff_valid`` and ``o_share_valid`` strobe one cycle after the
-divider's done.
+A result with either flag set is discarded. ``o_ff_valid``,
+``o_share_valid`` and ``o_rv_valid`` strobe one cycle after the divider's
+done. Vin undervoltage does not block the reciprocal client.
 
 6.3 Vin undervoltage
 --------------------
@@ -586,7 +677,7 @@ The accumulator advances at every period start. The on-count is then limited.
 * If on < MIN_ON, the period is skipped in skip mode, and otherwise on = MIN_ON.
 * on is at most P - MIN_OFF.
 
-Skip mode is SKIP_EN, or the loop in SOFT_START. A period is also skipped
+Skip mode is SKIP_EN, or the loop in SS_OPEN or SS_CLOSED. A period is also skipped
 when ``i_ss_skip`` is high, and when ``i_oc_hold`` of the phase is high at its
 start (section 9.5).
 

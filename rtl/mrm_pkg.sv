@@ -70,7 +70,11 @@ package mrm_pkg;
   //   droop         u17, error filter LSB (2^-7 mV)
   //   e             s18, error filter LSB, positive when Vout is low
   //   coefficient   s24; ki, b0, b1, b2, g scaled by 2^-12; a1, a2 by 2^-22
-  //   I, P, u       s24 Q2.22
+  //   I             s36 Q2.34, exact sum of ki x e
+  //   P             s32 Q2.30, eight guard bits below u
+  //   u, um         s24 Q2.22
+  //   target offset s18, error filter LSB
+  //   RV            u24, 2^38 / (10 x VREF)
   //   FF            u24 Q0.24 = Vref / Vin
   //   duty          u16 Q0.16 of the period
   //   ramp          u17 Q1.16 soft-start fraction
@@ -81,8 +85,19 @@ package mrm_pkg;
   localparam int COEF_W       = 24;
   localparam int B_SHIFT      = 12;
   localparam int A_SHIFT      = 22;
+  localparam int PB_SHIFT     = 4;
+  localparam int I_W          = 36;
+  localparam int I_FRAC       = 34;
+  localparam int P_W          = 32;
+  localparam int P_FRAC       = 30;
   localparam int U_W          = 24;
   localparam int U_FRAC       = 22;
+  localparam int TGT_W        = 18;
+  localparam int RV_W         = 24;
+  localparam int RV_SHIFT     = 16;
+  localparam int TSTEP_SHIFT  = 16;
+  localparam int VREF_TO_E    = 10;
+  localparam int ERR_WINDOW_MIN = -512;
   localparam int FF_W         = 24;
   localparam int FF_FRAC      = 24;
   localparam int DUTY_W       = 16;
@@ -95,6 +110,10 @@ package mrm_pkg;
   typedef logic signed [E_W-1:0]     err_t;
   typedef logic signed [COEF_W-1:0]  coef_t;
   typedef logic signed [U_W-1:0]     ufix_t;
+  typedef logic signed [I_W-1:0]     integ_t;
+  typedef logic signed [P_W-1:0]     pfix_t;
+  typedef logic signed [TGT_W-1:0]   tgt_t;
+  typedef logic        [RV_W-1:0]    rv_t;
   typedef logic        [FF_W-1:0]    ff_t;
   typedef logic        [DUTY_W-1:0]  duty_t;
   typedef logic        [BANK_W-1:0]  bank_t;
@@ -119,12 +138,14 @@ package mrm_pkg;
     coef_t ki;
   } coef_set_t;
 
-  // Loop state, soft start included
-  typedef enum logic [1:0] {
-    LOOP_OFF    = 2'd0,
-    LOOP_WAIT   = 2'd1,
-    LOOP_SS     = 2'd2,
-    LOOP_CLOSED = 2'd3
+  // Loop state. Bits [1:0] are the STATUS loop field, bit 2 marks the
+  // closed ramp of soft start.
+  typedef enum logic [2:0] {
+    LOOP_OFF       = 3'd0,
+    LOOP_WAIT      = 3'd1,
+    LOOP_SS        = 3'd2,
+    LOOP_CLOSED    = 3'd3,
+    LOOP_SS_CLOSED = 3'd6
   } loop_state_e;
 
   // Minimum spacing of accepted error samples, in cycles
@@ -134,11 +155,13 @@ package mrm_pkg;
   // Divider
   //   feedforward   (VREF << 22) / Vin filter, 40 / 16 bits, 24-bit quotient
   //   sharing       (total current << 3) / N8
+  //   reciprocal    RCP_DIVIDEND / VREF, RCP_DIVIDEND = 2^38 / 10 rounded
   // ---------------------------------------------------------------------------
   localparam int DIV_DVD_W    = 40;
   localparam int DIV_DVS_W    = 16;
   localparam int DIV_Q_W      = 24;
   localparam int FF_DVD_SHIFT = 22;
+  localparam logic [DIV_DVD_W-1:0] RCP_DIVIDEND = 40'd27487790694;
   localparam int SHARE_W      = 24;
 
   typedef logic [SHARE_W-1:0] share_t;

@@ -604,7 +604,8 @@ module mrm_regfile
 
   always_comb begin
     status_word        = '0;
-    status_word[1:0]   = i_stat.loop_state;
+    status_word[1:0]   = i_stat.loop_state[1:0];
+    status_word[5]     = i_stat.loop_state[2];
     status_word[2]     = i_stat.fast_active;
     status_word[3]     = i_stat.ff_stale;
     status_word[4]     = i_stat.vin_uv;
