@@ -343,7 +343,12 @@ a second preset that raises u to the measured output where it is lower.
 
 ``u' = max(u[n], um[n])``, ``I[n] = sat((u' << 12) - (P[n] << 4), 36)``
 
-With SKIP_EN set, u' = u[n] and I is kept.
+SKIP_EN is taken in the cycle in which the sample of that update is accepted.
+With SKIP_EN set, or with T[n] set, u' = u[n] and I is kept.
+
+Every update reports its u[n] and I[n] (``o_u``, ``o_integ``, I shown as
+I >>> 12) as the law computes them, before any preset or re-initialization
+at its end. Updates in OFF, WAIT and SS_OPEN report zero for both.
 
 5.6 Fast path
 -------------
