@@ -56,6 +56,7 @@ Operator               Meaning
 =====================  ========================================================
 ``x >>> s``            Arithmetic shift right (floor of x / 2^s)
 ``rnd(x, s)``          ``(x + 2^(s-1)) >>> s``, rounding half up
+``x << s``             x times 2^s, signed values included
 ``sat(x, W)``          x limited to [-2^(W-1), 2^(W-1) - 1]
 ``usat(x, W)``         x limited to [0, 2^W - 1]
 ``term(c, x, s)``      ``rnd(c * x, s)``
@@ -185,15 +186,16 @@ spaced 24 cycles or more are always taken. A sample that arrives sooner is
 dropped and counts in DROP_COUNT, which saturates at 65535. Samples are
 accepted in every loop state.
 
-An update takes the droop, FF, reciprocal RV, truncation flag and loop state
-held in the cycle in which its sample is accepted. An FF or RV strobed in
-cycle t is used by samples accepted in cycle t + 1 or later. The droop of a
-total-current update strobed in cycle t is used by samples accepted in cycle
-t + 4 or later, and an earlier sample uses the droop before it. The new duty
-leaves the compensator with ``o_duty_valid`` at most 18 cycles after the
-sample is accepted, so that the time from the ADC strobe at the block port to
-the duty register of the DPWM is at most 20 cycles. Every term that uses only
-past samples is computed after the previous update.
+An update takes the droop, FF, reciprocal RV, truncation flag, loop state and
+every configuration value it uses (VREF, SS_STEP, SKIP_EN, DUTY_MIN, DUTY_MAX
+and the fast-path settings) in the cycle in which its sample is accepted. An
+FF or RV strobed in cycle t is used by samples accepted in cycle t + 1 or
+later. The droop of a total-current update strobed in cycle t is used by
+samples accepted in cycle t + 4 or later, and an earlier sample uses the droop
+before it. The new duty leaves the compensator with ``o_duty_valid`` at most
+18 cycles after the sample is accepted, so that the time from the ADC strobe
+at the block port to the duty register of the DPWM is at most 20 cycles.
+Every term that uses only past samples is computed after the previous update.
 
 5.2 Loop error and droop
 ------------------------
@@ -209,41 +211,50 @@ The deviation of update n from the load-line setpoint (Vref - RLL x I) is
 and the loop error is taken from the loop's own target, which lies tgt below
 the setpoint (section 5.5).
 
-``e[n] = sat(-(err_filt[n] + droop) - tgt[n], 18)``
+``e[n] = sat(ed[n] - tgt[n], 18)``
 
-A positive e means Vout is below its target. Outside the closed ramp tgt is
-zero, so e equals ed.
+A positive e means Vout is below its target. Outside SS_CLOSED tgt is zero, so
+e equals ed.
 
 5.3 Control law
 ---------------
 
 The law is a parallel form with an explicit integrator. I is s36 (Q2.34) and
-holds every ki x e product exactly. P is s32 (Q2.30), eight bits finer than u,
-so that the rounding of its recursion stays far below one LSB of u. With the
-coefficients of the active bank,
+adds every ki x e product without rounding. P is s32 (Q2.30), eight bits finer
+than u, so that the rounding of its recursion stays well below one LSB of u.
+With the coefficients of the active bank,
 
 ``P[n] = sat(term(b0, e[n], 4) + term(b1, e[n-1], 4) + term(b2, e[n-2], 4)
 - term(a1, P[n-1], 22) - term(a2, P[n-2], 22), 32)``
 
-``inc = ki * e[n]`` (exact, Q2.34)
+``inc = ki * e[n]`` (Q2.34)
 
 ``I[n] = freeze ? I[n-1] : sat(I[n-1] + inc, 36)``
 
 ``u[n] = sat(rnd(I[n] + (P[n] << 4), 12), 24)``
 
-The sum inside P is exact before the one saturation, and so is the sum inside
-u before its rounding. The integrator freezes in any of these cases:
+The sums inside P and u are exact before their rounding and saturation. The
+integrator freezes in any of these cases:
 
 * the fast path is active after this sample (section 5.6);
-* the previous update clamped the duty high and inc is positive;
-* the previous update clamped the duty low and inc is negative;
+* the previous update was high and inc is positive;
+* the previous update was low and inc is negative;
 * the truncation flag T[n] of this update is set and inc is positive.
 
-T[n] is set when ``i_truncated`` of any phase was high in a cycle after the
-cycle in which sample n - 1 was accepted, up to and including the cycle in
-which sample n is accepted. Protection registers it in the cycle of the
-accepted sample (``o_trunc_flag``), and the first accepted sample after reset
-counts from reset. A truncated pulse delivers less than the duty command, so
+An update is high when its Draw exceeds DUTY_MAX or its u is at the positive
+limit 2^23 - 1, and low when its Draw is below DUTY_MIN or its onepu is zero or
+less (section 5.4). The flags of update n stand through any preset or
+re-initialization at its end, and OFF clears them.
+
+Protection keeps, for every phase p, a truncation run flag. A cycle in which
+``i_truncated[p]`` is high sets it. A period start of p (``i_period_start[p]``)
+clears it when ``i_truncated[p]`` was not high in any cycle since the previous
+period start of p, up to and including this one. It is also cleared in every
+cycle in which p is not in the switching set. Each rule takes effect in the
+next cycle. T[n] is set when, in the cycle in which sample n is accepted, the
+run flag of some phase is set or ``i_truncated`` of some phase is high.
+Protection registers it in that cycle and presents it from the next
+(``o_trunc_flag``). A truncated pulse delivers less than the duty command, so
 the integrator would otherwise wind up through an overload and overshoot on
 recovery.
 
@@ -256,14 +267,15 @@ recovery.
 
 ``D = (Draw > DUTY_MAX) ? DUTY_MAX : (Draw < DUTY_MIN) ? DUTY_MIN : Draw``
 
-The update clamps high when Draw > DUTY_MAX and clamps low when
-Draw < DUTY_MIN. The gain from u to Vout is then Vref at any Vin, and the
-u that holds a measured output is its deviation from Vref over Vref.
+The gain from u to Vout is Vref at any Vin, so the u that holds a measured
+output is its deviation from Vref over Vref. The presets of section 5.5 take
+it from the raw error sample of update n, so that the error filter adds no
+lag.
 
-``um[n] = sat(rnd(err_filt[n] * RV, 16), 24)``
+``um[n] = sat(rnd((err_raw[n] << 6) * RV, 16), 24)``
 
-RV is the reciprocal of VREF (section 6.2), so that ``D = FF x (1 + um)`` is
-Vout / Vin. The presets of section 5.5 use um.
+RV is the reciprocal of VREF (section 6.2), and ``D = FF x (1 + um)`` is
+Vout / Vin.
 
 5.5 Loop states and soft start
 ------------------------------
@@ -285,8 +297,7 @@ WAIT           At an accepted sample with the phases ready (``i_phases_ready``),
                valid and not stale and RV valid, to SS_OPEN; that sample is the
                first open-ramp update
 SS_OPEN        At the hand-over update, to SS_CLOSED after that update
-SS_CLOSED      At the update whose target offset reaches zero, to CLOSED after
-               that update
+SS_CLOSED      At the last closed-ramp update, to CLOSED after that update
 CLOSED         Never, except to OFF
 any            The rail stops, to OFF in the next cycle
 =============  ====================================================================
@@ -294,61 +305,81 @@ any            The rail stops, to OFF in the next cycle
 FF is valid for soft start when an ``i_ff_valid`` has come since the last
 rising edge of ``i_ff_stale`` and ``i_ff_stale`` is low, and a rise of
 ``i_ff_stale`` in the same cycle as ``i_ff_valid`` leaves FF not valid. RV is
-valid when ``i_rv_ok`` is high. The change of state, ``o_ss_skip`` and the
+valid while ``i_rv_ok`` is high. The change of state, ``o_ss_skip`` and the
 new values of I, P, the histories and the target appear in the cycle of
-``o_duty_valid``. When the rail stops during an update, that update completes
-with the state it started from and writes nothing back, and OFF clears the
-state once no update is in flight.
+``o_duty_valid``. When the rail stops during an update, that update gives
+D = 0 and writes nothing back, and OFF clears the state once no update is in
+flight, also when the loop has already moved on to WAIT.
 
 In WAIT every update gives D = 0. In SS_OPEN each update adds SS_STEP to the
 ramp r, limited to 65536, and gives
 
 ``D = min((FF * r + 2^23) >> 24, DUTY_MAX)``
 
-An SS_OPEN update is the hand-over update when its raw error sample is below
-zero and either above -512 (inside the window ADC's range) or r has reached
-65536. It gives its ramp duty, and then the loop is preset so that the first
-closed update continues the duty being applied, or gives Vout / Vin where the
-ramp has built less than the measured output needs (a pre-biased output).
+An SS_OPEN update is the hand-over update when RV is valid and its raw error
+sample is inside the window ADC's range (above -512 and below 511), or when r
+has reached 65536 and the raw sample is below zero. It gives its ramp duty,
+and then the loop is preset. Below Vref the first closed update continues the
+duty being applied, or gives Vout / Vin where the ramp has built less than the
+measured output needs (a pre-biased output). At or above Vref the output needs
+no duty, so the applied duty is continued.
 
 ``uc = (r << 6) - 2^22``, the u that gives the ramp duty
 
-``I = max(uc, um[n]) << 12``, ``P[n] = P[n-1] = 0``, ``e[n] = e[n-1] = 0``
+``up = (err_raw[n] < 0) ? max(uc, um[n]) : uc``
 
-``tgt = ed[n]``, ``tstep = (10 * VREF * SS_STEP + 2^15) >> 16``
+``I = up << 12``, ``P[n] = P[n-1] = 0``, ``e[n] = e[n-1] = 0``
 
-The clamp flags are cleared. VREF and SS_STEP are taken in the hand-over
-update, and tstep is held until the loop is done. Because tgt starts at the
-measured deviation, the first closed update sees an error near zero.
+``tgt = sat(-((err_raw[n] << 6) + droop), 18)``
 
-Each SS_CLOSED update first moves the target offset by tstep towards zero,
-without passing it, and then runs the law of sections 5.2 to 5.4 with that
-tgt. tstep is the ramp step SS_STEP expressed in e units (10 x VREF is Vref in
-filtered-error LSB), so the target climbs at the rate of the open ramp. The
-first SS_CLOSED update whose moved tgt is zero is the last one, and the loop
-is CLOSED after it. An output pre-biased above the setpoint is not brought
-down by the ramp. The open ramp skips every pulse while the output is above
-Vref, and the hand-over waits until the load has brought it below Vref.
+``tstep = max((10 * VREF * SS_STEP + 2^15) >> 16, 1)``
 
-During SS_OPEN and SS_CLOSED the DPWM uses diode emulation whatever SKIP_EN
-says. ``o_ss_skip`` is set at each SS_OPEN update whose raw error sample is
-zero or more (Vout at or above Vref), and every other update clears it. While
-it is set the DPWM skips every pulse. This keeps a pre-charged output from
-being sunk through the low-side switches, and keeps a lightly loaded output
-from overcharging under open-loop duty. Diode emulation is released, and
-undervoltage counted (section 11.2), only in CLOSED. The duty of a lightly
-loaded phase in diode emulation is lower than the duty of continuous
-conduction, so when SKIP_EN is clear the last SS_CLOSED update is followed by
-a second preset that raises u to the measured output where it is lower.
+The clamp flags are cleared. tstep is u20, taken in the hand-over update and
+held until the loop is done. 10 x VREF is Vref in filtered-error LSB, so
+tstep is the ramp step SS_STEP expressed in e units, and the target moves at
+the rate of the open ramp.
+
+Each SS_CLOSED update first sets its target offset and then runs the law of
+sections 5.2 to 5.4 with it. The output lags the target by
+``lag = s * (ed[n] - tgt[n-1])``, where s is the sign of tgt[n-1] (+1 when the
+target lies below the setpoint). The target holds when T[n] is set or when
+lag exceeds 2 x tstep, and otherwise moves by tstep towards zero without
+passing it. A target that is already zero stays zero. The update is the last
+closed-ramp update when its tgt is zero and |e[n]| is at most 2 x tstep.
+
+The hold keeps the target within reach of an output whose current is limited,
+and lets a pre-biased output above the setpoint come down at the rate of its
+load. An output that falls faster than the ramp is caught by the loop,
+which builds current so that the output follows the target down.
+
+During WAIT, SS_OPEN and SS_CLOSED the DPWM uses diode emulation whatever
+SKIP_EN says. ``o_ss_skip`` is set at each SS_OPEN update whose raw error
+sample is zero or more (Vout at or above Vref), and every other update clears
+it. While it is set the DPWM skips every pulse. This keeps a pre-charged
+output from being sunk through the low-side switches, and keeps a lightly
+loaded output from overcharging under open-loop duty. An output held above the
+window by another source keeps the loop in SS_OPEN with every pulse skipped.
+Diode emulation is released, and undervoltage counted (section 11.2), only in
+CLOSED.
+
+The duty of a lightly loaded phase in diode emulation is lower than the duty
+of continuous conduction, so when SKIP_EN is clear the last closed-ramp update
+is followed by a second preset that raises u to the measured output where it
+is lower.
 
 ``u' = max(u[n], um[n])``, ``I[n] = sat((u' << 12) - (P[n] << 4), 36)``
 
-SKIP_EN is taken in the cycle in which the sample of that update is accepted.
 With SKIP_EN set, or with T[n] set, u' = u[n] and I is kept.
 
 Every update reports its u[n] and I[n] (``o_u``, ``o_integ``, I shown as
 I >>> 12) as the law computes them, before any preset or re-initialization
 at its end. Updates in OFF, WAIT and SS_OPEN report zero for both.
+
+SS_STEP is u16, and zero acts as one. SS_STEP sets the charge current of the
+output capacitance during soft start (about 29 A at the reset value with
+4 mF), which, with the load, must stay below the overcurrent limits of the
+phases that start. VREF and SS_STEP must not be written during soft start. A
+write there takes effect at the next update as a step.
 
 5.6 Fast path
 -------------
@@ -368,21 +399,25 @@ HOLDOFF       Count decreases by one. Goes IDLE when the count reaches zero
 
 A zero FP_MAX_ON acts as one, and a zero FP_HOLDOFF goes straight to IDLE.
 FP_ENTRY and FP_SLOPE are unsigned, FP_EXIT is signed, all in e units.
-``o_fast`` is high while the state is ACTIVE. It rises at most 6 cycles after
-the ADC strobe of the sample that trips it, which puts every ready phase HIGH
-through the DPWM (section 9.6).
+``o_fast`` is high while the state is ACTIVE and the loop is CLOSED. It rises
+at most 6 cycles after the ADC strobe of the sample that trips it, which puts
+every ready phase HIGH through the DPWM (section 9.6).
 
 5.7 Precision
 -------------
 
 The compensator output is u, and through it the duty command D. A
 double-precision twin of the law computes u = I + P and D = FF x (1 + u)
-without rounding or saturation, from the same e and coefficients. Over any run
-of 100,000 updates in which nothing saturates and nothing freezes, u stays
-within 2 LSB of Q2.22 of the twin and D within 2 LSB (2^-15 of the period).
-The integrator adds exact products, so it does not drift from the twin. Each
-P term is rounded to 2^-31, eight bits below one LSB of u, which leaves room
-for the gain of the P recursion.
+without rounding or saturation, from the same e and coefficients, and is
+loaded from the fixed-point state at every preset and re-initialization. Over
+any run of 100,000 updates in which nothing saturates and nothing freezes, u
+stays within 2 LSB of Q2.22 of the twin and D within 2 LSB (2^-15 of the
+period). The integrator adds exact products, so it does not drift from the
+twin. Each of the five P terms is rounded to 2^-31, so the error of P is at
+most 2.5 x 2^-8 LSB of u times the sum of the absolute impulse response of the
+P recursion. The bound holds in the worst case when that sum is at most 150,
+and for larger sums (poles nearer one) it holds because the roundings do not
+add up in one direction. The comp bench measures both figures.
 
 5.8 Coefficient banks
 ---------------------
@@ -393,36 +428,44 @@ shadow set and commits it to one bank with a single write. The active bank is
 the one that the phase manager selects from BANK_MAP for the switching phase
 count. The loop runs its law in SS_CLOSED and CLOSED, the closed states.
 
-A bank change (``i_bank_change``) or a commit in cycle t takes effect at the
-end of the first update whose sample is accepted after cycle t, once that
-update has given its duty. When the loop is not in a closed state a request
-takes effect in the cycle after it, and an update that is already under way
-when the loop leaves the closed states applies nothing. A commit to a bank
-that is not active only writes the bank. A bank change, or a commit to the
-active bank, in a closed state re-initializes the state from update n so that
-the duty does not step while the error is steady.
+A request (a bank change ``i_bank_change``, or a commit) is judged by the loop
+state in its own cycle. A request in a closed state in cycle t takes effect at
+the end of the first update whose sample is accepted after cycle t, once that
+update has given its duty. Several requests before one boundary give one
+re-initialization. In any other state a request takes effect in the cycle
+after it, and an update that is already under way when the loop leaves the
+closed states applies nothing. A commit to a bank that is not active only
+writes the bank. A bank change, or a commit to the active bank, in a closed
+state re-initializes the state from update n so that the duty does not step
+while the error is steady. The integrator is moved only within its freeze
+rules, and P takes the rest.
 
 ``Pdc = sat(term(g, e[n], 4), 32)``
 
-``P[n] = P[n-1] = Pdc``, ``e[n-1] = e[n]``
+``Ir = sat((u'[n] << 12) - (Pdc << 4), 36)``
 
-``I[n] = sat((u'[n] << 12) - (Pdc << 4), 36)``, and ``I[n] = min(that, I[n])``
-when T[n] is set
+``I' = Ir``, limited to at most I[n] when the update is high or T[n] is set,
+to at least I[n] when the update is low, and equal to I[n] when the fast path
+is active after update n
+
+``I[n] = I'``, ``P[n] = P[n-1] = sat(((u'[n] << 12) - I') >>> 4, 32)``,
+``e[n-1] = e[n]``
 
 Here u'[n] is u[n], or the value of the second preset of section 5.5 when the
-re-initialization meets it at the last SS_CLOSED update. While the truncation
-freeze holds, a change of bank never raises I. At the hand-over update the
-loop is not yet closed, so a request there applies at once and the hand-over
-preset stands.
+re-initialization meets it at the last closed-ramp update. When I' equals Ir,
+P is Pdc. At the hand-over update the loop is not yet closed, so a request
+judged there applies at once and the hand-over preset stands.
 
 Every bank change request re-initializes in a closed state, even to the bank
 that is already active. Requests still pending when the loop leaves the
 closed states apply at once without re-initialization. A commit while one is
 pending is ignored, and the register file refuses it.
 
-Update n + 1 then runs the law with the new coefficients. With a steady e it
-gives P = Pdc and u = u'[n]. A bank change and a commit that meet at one
-boundary give one re-initialization with the committed coefficients.
+Update n + 1 then runs the law with the new coefficients. With a steady e and
+I' = Ir its u differs from u'[n] only by the integrator's increment and the
+rounding of g. A bank change and a commit that meet at one boundary give one
+re-initialization with the coefficients of the bank that is active after the
+boundary.
 
 6 Divider
 =========
@@ -469,13 +512,17 @@ FF          ``(VREF << 22) / vinf``                         Every filtered Vin s
 Sharing     ``(max(itot, 0) << 3) / N8``                    Every total-current update
 Reciprocal  ``RCP_DIVIDEND / VREF``                         Whenever no reciprocal is valid for
                                                             the present VREF and none is pending
+                                                            or in flight
 ==========  ==============================================  =====================================
 
 RCP_DIVIDEND is 27487790694, which is 2^38 / 10 rounded, so RV is
 2^38 / (10 x VREF) and serves the presets of section 5.5. VREF is taken with
 each FF and reciprocal request. ``o_rv_ok`` is high while the newest accepted
 reciprocal was computed from the present VREF, and low from reset until the
-first one is accepted. A VREF below 1639 makes the quotient overflow, so no
+first one is accepted. A reciprocal request is pending from the cycle it is
+made until its result is accepted or discarded, so a new one is made only
+after that, and only when VREF then differs from the VREF of the newest
+accepted reciprocal (or none has been accepted). A VREF below 1639 makes the quotient overflow, so no
 reciprocal is accepted and soft start does not begin.
 
 N8 is the sum of the weights of the switching phases (section 8.3). A sharing
@@ -682,7 +729,7 @@ The accumulator advances at every period start. The on-count is then limited.
 * If on < MIN_ON, the period is skipped in skip mode, and otherwise on = MIN_ON.
 * on is at most P - MIN_OFF.
 
-Skip mode is SKIP_EN, or the loop in SS_OPEN or SS_CLOSED. A period is also skipped
+Skip mode is SKIP_EN, or the loop in WAIT, SS_OPEN or SS_CLOSED. A period is also skipped
 when ``i_ss_skip`` is high, and when ``i_oc_hold`` of the phase is high at its
 start (section 9.5).
 
@@ -849,7 +896,7 @@ STAGE_FAULT        Synchronized fault line high on a populated phase            
 READY_LOST         Report from the phase manager                                 Phase
 WAKE_TIMEOUT       Report from the phase manager                                 Phase
 READY_STUCK        Report from the phase manager                                 Phase
-OV                 OV_COUNT consecutive error samples above OV_TH                Rail
+OV                 OV_COUNT consecutive error samples above the OV threshold     Rail
 UV                 UV_COUNT consecutive error samples below UV_TH, loop CLOSED   Rail
 VIN_UV             Vin undervoltage flag high                                    Rail
 NO_PHASE           Usable set empty                                              Rail
@@ -857,7 +904,13 @@ NO_PHASE           Usable set empty                                             
 
 Every cause latches in the cycle after its event. A run of OV or UV samples
 that has reached its count latches as soon as RAIL_EN is set, and a sample
-outside CLOSED restarts the UV run. ``o_rail_trip`` pulses when a rail cause
+outside CLOSED restarts the UV run. A sample in OFF or WAIT restarts the OV
+run, because the converter does not switch there and an output pre-biased
+above the threshold is not its fault. The OV threshold is OV_TH in CLOSED. In
+SS_OPEN and SS_CLOSED it is ``max(OV_TH, e0 + 20)``, where e0 is the raw
+error of the latest sample that protection has seen in the cycle the loop
+enters SS_OPEN (the pre-bias level), so that soft start may hold a pre-biased
+output but not raise it by more than 10 mV. ``o_rail_trip`` pulses when a rail cause
 goes from clear to set.
 
 The Vin undervoltage flag (``o_vin_uv``) is high from reset, rises at a
