@@ -28,8 +28,8 @@ The block is built from the units below.
 ============================  =====================================================
 Unit                          Modules
 ============================  =====================================================
-Registers and hint scheduler  ``mrm_axil_slave``, ``mrm_regfile``, ``mrm_timebase``,
-                              ``mrm_hint_sched``, ``mrm_hint_queue``
+Registers and hint scheduler  ``mrm_axil_slave``, ``mrm_regfile``, ``mrm_regfile_cfg``,
+                              ``mrm_timebase``, ``mrm_hint_sched``, ``mrm_hint_queue``
 Sense front end               ``mrm_sense_imon``, ``mrm_sense_volt``
 Compensator                   ``mrm_comp``, ``mrm_comp_coef``, ``mrm_comp_fast``
 Divider                       ``mrm_div_arb``, ``mrm_div_srt4``

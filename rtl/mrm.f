@@ -3,6 +3,7 @@ rtl/mrm_reg_pkg.sv
 rtl/mrm_sync.sv
 rtl/mrm_rst_sync.sv
 rtl/mrm_axil_slave.sv
+rtl/mrm_regfile_cfg.sv
 rtl/mrm_regfile.sv
 rtl/mrm_timebase.sv
 rtl/mrm_hint_queue.sv

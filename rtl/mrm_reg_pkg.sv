@@ -18,6 +18,36 @@ package mrm_reg_pkg;
   localparam logic [1:0] RESP_DECERR = 2'b11;
 
   // ---------------------------------------------------------------------------
+  // Register access helpers
+  // ---------------------------------------------------------------------------
+  // The helpers take whole addresses and words and use only some bits of them
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic data_t strobe_mask(logic [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  function automatic data_t merge(data_t old_word, data_t new_word, data_t mask);
+    return (old_word & ~mask) | (new_word & mask);
+  endfunction
+
+  function automatic logic [PH_IDX_W-1:0] phase_of(addr_t addr);
+    return addr[PH_IDX_W+1:2];
+  endfunction
+
+  function automatic logic in_block(addr_t addr, addr_t base);
+    return addr[ADDR_W-1:PH_IDX_W+2] == base[ADDR_W-1:PH_IDX_W+2];
+  endfunction
+
+  function automatic data_t sign_extend(logic [DATA_W-1:0] value, int width);
+    data_t result;
+    for (int b = 0; b < DATA_W; b++) begin
+      result[b] = (b < width) ? value[b] : value[width-1];
+    end
+    return result;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ---------------------------------------------------------------------------
   // Addresses
   // ---------------------------------------------------------------------------
   localparam addr_t A_ID            = 12'h000;

@@ -64,11 +64,6 @@ module mrm_regfile
   localparam int TIME_HI_W = TIME_W - DATA_W;
   localparam int SECTION_W = 4;
 
-  typedef struct packed {
-    logic  hit;
-    data_t data;
-  } view_t;
-
   typedef enum logic [1:0] {
     SECTION_CFG  = 2'd0,
     SECTION_STAT = 2'd1,
@@ -90,34 +85,9 @@ module mrm_regfile
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  // The helpers take whole addresses and words and use only some bits of them
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic data_t strobe_mask(logic [3:0] strb);
-    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
-  endfunction
-
-  function automatic data_t merge(data_t old_word, data_t new_word, data_t mask);
-    return (old_word & ~mask) | (new_word & mask);
-  endfunction
-
-  function automatic logic [PH_IDX_W-1:0] phase_of(addr_t addr);
-    return addr[PH_IDX_W+1:2];
-  endfunction
-
-  function automatic logic in_block(addr_t addr, addr_t base);
-    return addr[ADDR_W-1:PH_IDX_W+2] == base[ADDR_W-1:PH_IDX_W+2];
-  endfunction
-
-  function automatic data_t sign_extend(logic [DATA_W-1:0] value, int width);
-    data_t result;
-    for (int b = 0; b < DATA_W; b++) begin
-      result[b] = (b < width) ? value[b] : value[width-1];
-    end
-    return result;
-  endfunction
-
   // Sections of the map: configuration below 0x100, status and causes up to
   // 0x13C, telemetry from 0x140 and hints from 0x200
+  // verilator lint_off UNUSEDSIGNAL
   function automatic section_e section_of(addr_t addr);
     unique case (addr[9:8])
       2'd0:    return SECTION_CFG;
@@ -125,213 +95,11 @@ module mrm_regfile
       default: return SECTION_HINT;
     endcase
   endfunction
-
-  // Reset values of the configuration
-  function automatic cfg_t cfg_reset_value();
-    cfg_t cfg;
-    cfg               = '0;
-    cfg.n_cfg         = RST_N_CFG;
-    cfg.n_min         = RST_N_MIN;
-    cfg.populated     = RST_POPULATED;
-    cfg.period        = RST_PERIOD;
-    cfg.min_on        = RST_MIN_ON;
-    cfg.min_off       = RST_MIN_OFF;
-    cfg.duty_min      = RST_DUTY_MIN;
-    cfg.duty_max      = RST_DUTY_MAX;
-    cfg.vref          = RST_VREF;
-    cfg.ss_step       = RST_SS_STEP;
-    cfg.fp_entry      = RST_FP_ENTRY;
-    cfg.fp_exit       = RST_FP_EXIT;
-    cfg.fp_slope      = RST_FP_SLOPE;
-    cfg.fp_max_on     = RST_FP_MAX_ON;
-    cfg.fp_holdoff    = RST_FP_HOLDOFF;
-    cfg.est_k         = RST_EST_K;
-    cfg.dwell         = RST_DWELL;
-    cfg.wake_timeout  = RST_WAKE_TIMEOUT;
-    cfg.wake_default  = RST_WAKE_DEFAULT;
-    cfg.off_min       = RST_OFF_MIN;
-    cfg.stuck_timeout = RST_STUCK_TIMEOUT;
-    cfg.avg_shift     = RST_AVG_SHIFT;
-    cfg.vin_shift     = RST_VIN_SHIFT;
-    cfg.err_shift     = RST_ERR_SHIFT;
-    cfg.cal_gain      = {NPH{RST_CAL_GAIN}};
-    cfg.cal_offset    = {NPH{RST_CAL_OFFSET}};
-    cfg.oc_limit      = {NPH{RST_OC_LIMIT}};
-    cfg.oc_count      = RST_OC_COUNT;
-    cfg.ov_th         = RST_OV_TH;
-    cfg.ov_count      = RST_OV_COUNT;
-    cfg.uv_th         = RST_UV_TH;
-    cfg.uv_count      = RST_UV_COUNT;
-    cfg.vinuv_th      = RST_VINUV_TH;
-    cfg.vinuv_hyst    = RST_VINUV_HYST;
-    cfg.hint_margin   = RST_HINT_MARGIN;
-    return cfg;
-  endfunction
-
-  // Configuration register as software sees it
-  function automatic view_t cfg_view(cfg_t cfg, addr_t addr);
-    view_t view;
-    view = '{hit: 1'b1, data: '0};
-    unique case (addr)
-      A_CTRL: begin
-        view.data[CTRL_RAIL_EN]     = cfg.rail_en;
-        view.data[CTRL_AUTO]        = cfg.auto_mode;
-        view.data[CTRL_SKIP_EN]     = cfg.skip_en;
-        view.data[CTRL_LL_EN]       = cfg.ll_en;
-        view.data[CTRL_PREFETCH_EN] = cfg.prefetch_en;
-        view.data[CTRL_SLOPE_EN]    = cfg.slope_en;
-      end
-      A_PHASE_CFG:             view.data[15:0] = {cfg.populated, cfg.n_min, cfg.n_cfg};
-      A_PERIOD:                view.data[PERIOD_W-1:0] = cfg.period;
-      A_MIN_TIME:              view.data[15:0] = {cfg.min_off, cfg.min_on};
-      A_DUTY_LIM:              view.data = {cfg.duty_max, cfg.duty_min};
-      A_VREF:                  view.data[15:0] = cfg.vref;
-      A_SS_STEP:               view.data[15:0] = cfg.ss_step;
-      A_RLL:                   view.data[15:0] = cfg.rll;
-      A_BANK_MAP:              view.data[2*NPH-1:0] = cfg.bank_map;
-      A_COEF_BASE + 12'h000:   view.data = sign_extend(DATA_W'(cfg.coef_shadow.ki), COEF_W);
-      A_COEF_BASE + 12'h004:   view.data = sign_extend(DATA_W'(cfg.coef_shadow.b0), COEF_W);
-      A_COEF_BASE + 12'h008:   view.data = sign_extend(DATA_W'(cfg.coef_shadow.b1), COEF_W);
-      A_COEF_BASE + 12'h00C:   view.data = sign_extend(DATA_W'(cfg.coef_shadow.b2), COEF_W);
-      A_COEF_BASE + 12'h010:   view.data = sign_extend(DATA_W'(cfg.coef_shadow.a1), COEF_W);
-      A_COEF_BASE + 12'h014:   view.data = sign_extend(DATA_W'(cfg.coef_shadow.a2), COEF_W);
-      A_COEF_BASE + 12'h018:   view.data = sign_extend(DATA_W'(cfg.coef_shadow.g), COEF_W);
-      A_FP_ENTRY:              view.data[15:0] = cfg.fp_entry;
-      A_FP_EXIT:               view.data[15:0] = cfg.fp_exit;
-      A_FP_SLOPE:              view.data[15:0] = cfg.fp_slope;
-      A_FP_TIME:               view.data = {cfg.fp_holdoff, cfg.fp_max_on};
-      A_EST_CFG:               view.data[4:0] = cfg.est_k;
-      A_HYST:                  view.data[15:0] = cfg.hyst;
-      A_DWELL:                 view.data = cfg.dwell;
-      A_ADD_TH_BASE + 12'h000: view.data = {cfg.add_th[1], cfg.add_th[0]};
-      A_ADD_TH_BASE + 12'h004: view.data = {cfg.add_th[3], cfg.add_th[2]};
-      A_ADD_TH_BASE + 12'h008: view.data = {cfg.add_th[5], cfg.add_th[4]};
-      A_ADD_TH_BASE + 12'h00C: view.data[15:0] = cfg.add_th[6];
-      A_WAKE_TIMEOUT:          view.data = cfg.wake_timeout;
-      A_WAKE_DEFAULT:          view.data[WAKE_LAT_W-1:0] = cfg.wake_default;
-      A_OFF_MIN:               view.data = cfg.off_min;
-      A_STUCK_TIMEOUT:         view.data = cfg.stuck_timeout;
-      A_BAL_GAIN:              view.data = {cfg.bal_ki, cfg.bal_kp};
-      A_BAL_LIM:               view.data[14:0] = cfg.bal_lim;
-      A_SENSE_CFG:             view.data[11:0] = {cfg.err_shift, cfg.vin_shift, cfg.avg_shift};
-      A_ZC_TH:                 view.data[15:0] = cfg.zc_th;
-      A_OC_CFG:                view.data[7:0] = cfg.oc_count;
-      A_OV_CFG:                view.data[23:0] = {cfg.ov_count, 6'd0, cfg.ov_th};
-      A_UV_CFG:                view.data[23:0] = {cfg.uv_count, 6'd0, cfg.uv_th};
-      A_VINUV_CFG:             view.data = {cfg.vinuv_hyst, cfg.vinuv_th};
-      A_HINT_CFG:              view.data[3:0] = cfg.hint_margin;
-      default: begin
-        if (in_block(addr, A_CAL_BASE)) begin
-          view.data[27:0] = {cfg.cal_offset[phase_of(addr)], cfg.cal_gain[phase_of(addr)]};
-        end else if (in_block(addr, A_OCL_BASE)) begin
-          view.data[IMON_W-1:0] = cfg.oc_limit[phase_of(addr)];
-        end else begin
-          view.hit = 1'b0;
-        end
-      end
-    endcase
-    return view;
-  endfunction
-
-  // Field update from a merged register word
-  function automatic cfg_t cfg_update(cfg_t cfg, addr_t addr, data_t data);
-    cfg_t result;
-    result = cfg;
-    unique case (addr)
-      A_CTRL: begin
-        result.rail_en     = data[CTRL_RAIL_EN];
-        result.auto_mode   = data[CTRL_AUTO];
-        result.skip_en     = data[CTRL_SKIP_EN];
-        result.ll_en       = data[CTRL_LL_EN];
-        result.prefetch_en = data[CTRL_PREFETCH_EN];
-        result.slope_en    = data[CTRL_SLOPE_EN];
-      end
-      A_PHASE_CFG:             {result.populated, result.n_min, result.n_cfg} = data[15:0];
-      A_PERIOD:                result.period = data[PERIOD_W-1:0];
-      A_MIN_TIME:              {result.min_off, result.min_on} = data[15:0];
-      A_DUTY_LIM:              {result.duty_max, result.duty_min} = data;
-      A_VREF:                  result.vref = data[15:0];
-      A_SS_STEP:               result.ss_step = data[15:0];
-      A_RLL:                   result.rll = data[15:0];
-      A_BANK_MAP:              result.bank_map = data[2*NPH-1:0];
-      A_COEF_BASE + 12'h000:   result.coef_shadow.ki = data[COEF_W-1:0];
-      A_COEF_BASE + 12'h004:   result.coef_shadow.b0 = data[COEF_W-1:0];
-      A_COEF_BASE + 12'h008:   result.coef_shadow.b1 = data[COEF_W-1:0];
-      A_COEF_BASE + 12'h00C:   result.coef_shadow.b2 = data[COEF_W-1:0];
-      A_COEF_BASE + 12'h010:   result.coef_shadow.a1 = data[COEF_W-1:0];
-      A_COEF_BASE + 12'h014:   result.coef_shadow.a2 = data[COEF_W-1:0];
-      A_COEF_BASE + 12'h018:   result.coef_shadow.g = data[COEF_W-1:0];
-      A_FP_ENTRY:              result.fp_entry = data[15:0];
-      A_FP_EXIT:               result.fp_exit = data[15:0];
-      A_FP_SLOPE:              result.fp_slope = data[15:0];
-      A_FP_TIME:               {result.fp_holdoff, result.fp_max_on} = data;
-      A_EST_CFG:               result.est_k = data[4:0];
-      A_HYST:                  result.hyst = data[15:0];
-      A_DWELL:                 result.dwell = data;
-      A_ADD_TH_BASE + 12'h000: {result.add_th[1], result.add_th[0]} = data;
-      A_ADD_TH_BASE + 12'h004: {result.add_th[3], result.add_th[2]} = data;
-      A_ADD_TH_BASE + 12'h008: {result.add_th[5], result.add_th[4]} = data;
-      A_ADD_TH_BASE + 12'h00C: result.add_th[6] = data[15:0];
-      A_WAKE_TIMEOUT:          result.wake_timeout = data;
-      A_WAKE_DEFAULT:          result.wake_default = data[WAKE_LAT_W-1:0];
-      A_OFF_MIN:               result.off_min = data;
-      A_STUCK_TIMEOUT:         result.stuck_timeout = data;
-      A_BAL_GAIN:              {result.bal_ki, result.bal_kp} = data;
-      A_BAL_LIM:               result.bal_lim = data[14:0];
-      A_SENSE_CFG:             {result.err_shift, result.vin_shift, result.avg_shift} = data[11:0];
-      A_ZC_TH:                 result.zc_th = data[15:0];
-      A_OC_CFG:                result.oc_count = data[7:0];
-      A_OV_CFG: begin
-        result.ov_th    = data[VERR_W-1:0];
-        result.ov_count = data[23:16];
-      end
-      A_UV_CFG: begin
-        result.uv_th    = data[VERR_W-1:0];
-        result.uv_count = data[23:16];
-      end
-      A_VINUV_CFG:             {result.vinuv_hyst, result.vinuv_th} = data;
-      A_HINT_CFG:              result.hint_margin = data[3:0];
-      default: begin
-        if (in_block(addr, A_CAL_BASE)) begin
-          result.cal_gain[phase_of(addr)]   = data[GAIN_W-1:0];
-          result.cal_offset[phase_of(addr)] = data[16+:IMON_W];
-        end else if (in_block(addr, A_OCL_BASE)) begin
-          result.oc_limit[phase_of(addr)] = data[IMON_W-1:0];
-        end
-      end
-    endcase
-    return result;
-  endfunction
-
-  // Fields with a legal range
-  function automatic logic cfg_legal(addr_t addr, data_t data);
-    logic legal;
-    legal = 1'b1;
-    unique case (addr)
-      A_PHASE_CFG: begin
-        legal = (data[3:0] >= 4'd1) && (data[3:0] <= 4'(NPH))
-             && (data[7:4] >= 4'd1) && (data[7:4] <= 4'(NPH));
-      end
-      A_PERIOD: begin
-        legal = (data[PERIOD_W-1:0] >= period_t'(PERIOD_MIN))
-             && (data[PERIOD_W-1:0] <= period_t'(PERIOD_MAX));
-      end
-      A_EST_CFG: begin
-        legal = (data[4:0] >= 5'(EST_K_MIN)) && (data[4:0] <= 5'(EST_K_MAX));
-      end
-      default: legal = 1'b1;
-    endcase
-    return legal;
-  endfunction
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
-  localparam cfg_t CFG_RESET = cfg_reset_value();
-
-  cfg_t                         cfg_r;
-  cfg_t                         cfg_nxt;
   data_t                        irq_en_r;
   data_t                        irq_en_nxt;
   data_t                        time_stage_r;
@@ -382,17 +150,35 @@ module mrm_regfile
   addr_t                        wr_word;
   data_t                        wr_mask;
   logic                         wr_full;
-  view_t                        wr_view;
-  data_t                        wr_merged;
+  logic                         cfg_wr_hit;
+  logic                         cfg_wr_legal;
+  addr_t                        rd_word;
+  logic                         cfg_rd_hit;
+  data_t                        cfg_rd_data;
 
-  assign wr_word   = i_wr_addr & WORD_MASK;
-  assign wr_mask   = strobe_mask(i_wr_strb);
-  assign wr_full   = &i_wr_strb;
-  assign wr_view   = cfg_view(cfg_r, wr_word);
-  assign wr_merged = merge(wr_view.data, i_wr_data, wr_mask);
+  assign wr_word = i_wr_addr & WORD_MASK;
+  assign wr_mask = strobe_mask(i_wr_strb);
+  assign wr_full = &i_wr_strb;
+  assign rd_word = i_rd_addr & WORD_MASK;
+
+  // Configuration registers
+  mrm_regfile_cfg u_cfg (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_wr_req   (i_wr_req),
+      .i_wr_word  (wr_word),
+      .i_wr_data  (i_wr_data),
+      .i_wr_strb  (i_wr_strb),
+      .o_wr_hit   (cfg_wr_hit),
+      .o_wr_legal (cfg_wr_legal),
+      .i_rd_word  (rd_word),
+      .o_rd_hit   (cfg_rd_hit),
+      .o_rd_data  (cfg_rd_data),
+      .i_rail_trip(i_rail_trip),
+      .o_cfg      (o_cfg)
+  );
 
   always_comb begin
-    cfg_nxt            = cfg_r;
     irq_en_nxt         = irq_en_r;
     time_stage_nxt     = time_stage_r;
     hint_ts_lo_nxt     = hint_ts_lo_r;
@@ -413,10 +199,8 @@ module mrm_regfile
 
     if (i_wr_req) begin
       wr_done_nxt = 1'b1;
-      if (wr_view.hit) begin
-        if (cfg_legal(wr_word, wr_merged)) begin
-          cfg_nxt = cfg_update(cfg_r, wr_word, wr_merged);
-        end else begin
+      if (cfg_wr_hit) begin
+        if (!cfg_wr_legal) begin
           wr_resp_nxt = RESP_SLVERR;
         end
       end else begin
@@ -492,16 +276,10 @@ module mrm_regfile
         default:                 ;
       endcase
     end
-
-    // A rail trip wins over a write of RAIL_EN in the same cycle
-    if (i_rail_trip) begin
-      cfg_nxt.rail_en = 1'b0;
-    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cfg_r             <= CFG_RESET;
       irq_en_r          <= '0;
       time_stage_r      <= '0;
       hint_ts_lo_r      <= '0;
@@ -526,7 +304,6 @@ module mrm_regfile
       hint_cancel_tag_r <= '0;
       hint_drops_clr_r  <= 1'b0;
     end else begin
-      cfg_r            <= cfg_nxt;
       irq_en_r         <= irq_en_nxt;
       time_stage_r     <= time_stage_nxt;
       hint_ts_lo_r     <= hint_ts_lo_nxt;
@@ -561,7 +338,6 @@ module mrm_regfile
     end
   end
 
-  assign o_cfg              = cfg_r;
   assign o_wr_done          = wr_done_r;
   assign o_wr_resp          = wr_resp_r;
   assign o_coef_commit      = coef_commit_r;
@@ -665,9 +441,7 @@ module mrm_regfile
   // Each section of the map is muxed into its own register, and the OR of the
   // sections is taken by the read data register of the slave. The wide mux is
   // split over two register stages in this way.
-  addr_t                    rd_word;
   section_e                 rd_section;
-  view_t                    rd_view;
   data_t    [SECTION_W-1:0] rd_part;
   logic     [          1:0] rd_resp;
   logic                     rd_pop;
@@ -677,9 +451,6 @@ module mrm_regfile
   logic     [          1:0] rd_resp_r;
   logic                     hint_pop_r;
   data_t                    rd_data;
-
-  assign rd_word = i_rd_addr & WORD_MASK;
-  assign rd_view = cfg_view(cfg_r, rd_word);
 
   always_comb begin
     rd_section = section_of(rd_word);
@@ -693,8 +464,8 @@ module mrm_regfile
     end else begin
       unique case (rd_section)
         SECTION_CFG: begin
-          if (rd_view.hit) begin
-            rd_part[SECTION_CFG] = rd_view.data;
+          if (cfg_rd_hit) begin
+            rd_part[SECTION_CFG] = cfg_rd_data;
           end else if (rd_word == A_ID) begin
             rd_part[SECTION_CFG] = ID_VALUE;
           end else if (rd_word == A_COEF_COMMIT) begin
@@ -858,18 +629,7 @@ module mrm_regfile
   assert property (o_time_load |-> $past(i_hint_empty));
   a_commit_idle :
   assert property (o_coef_commit |-> !$past(i_stat.coef_pending));
-  a_trip_clears :
-  assert property (i_rail_trip |=> !o_cfg.rail_en);
 
-  // Range-checked fields
-  a_period_range :
-  assert property (o_cfg.period >= period_t'(PERIOD_MIN) && o_cfg.period <= period_t'(PERIOD_MAX));
-  a_n_cfg_range :
-  assert property (o_cfg.n_cfg >= 4'd1 && o_cfg.n_cfg <= 4'(NPH));
-  a_n_min_range :
-  assert property (o_cfg.n_min >= 4'd1 && o_cfg.n_min <= 4'(NPH));
-  a_est_k_range :
-  assert property (o_cfg.est_k >= 5'(EST_K_MIN) && o_cfg.est_k <= 5'(EST_K_MAX));
 `endif
 
 endmodule

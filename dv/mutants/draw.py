@@ -18,7 +18,7 @@ import sys
 # Units, their files and the test that is run against a mutant of each file
 UNITS = {
     "registers": [("rtl/mrm_axil_slave.sv", "top_regs_1"), ("rtl/mrm_regfile.sv", "top_regs_1"),
-                  ("rtl/mrm_timebase.sv", "top_regs_1")],
+                  ("rtl/mrm_regfile_cfg.sv", "top_regs_1"), ("rtl/mrm_timebase.sv", "top_regs_1")],
     "hints": [("rtl/mrm_hint_sched.sv", "hint_sched"), ("rtl/mrm_hint_queue.sv", "hint_sched")],
     "sense": [("rtl/mrm_sense_imon.sv", "sense_imon"), ("rtl/mrm_sense_volt.sv", "sense_volt")],
     "compensator": [("rtl/mrm_comp.sv", "comp"), ("rtl/mrm_comp_coef.sv", "comp"),
