@@ -275,7 +275,10 @@ module mrm_hint_queue
     end
   end
 
-  // Every entry first takes its fresh time differences and flags
+  // Every entry first takes its fresh time differences and flags. A queued
+  // entry that is due keeps the rank flags of the sample in which it became
+  // due, so that a hint that waits to fire, such as the second of two hints
+  // with one timestamp, is judged late on that sample.
   entry_t fresh[DEPTH];
 
   always_comb begin
@@ -286,7 +289,7 @@ module mrm_hint_queue
       fresh[i].due   = due_now[i];
       fresh[i].reach = reach_now[i];
       fresh[i].over  = over_now[i];
-      fresh[i].pre   = pre_now[i];
+      fresh[i].pre   = (entry_r[i].due && !entry_r[i].fired) ? entry_r[i].pre : pre_now[i];
     end
   end
 
@@ -308,6 +311,7 @@ module mrm_hint_queue
         if (candidate[i]) begin
           entry_nxt[i].fired = 1'b1;
           entry_nxt[i].done  = fire_late;
+          entry_nxt[i].pre   = pre_now[i];
         end
       end
     end
@@ -444,6 +448,13 @@ module mrm_hint_queue
     assert property (entry_r[i].done |-> entry_r[i].fired && entry_r[i].valid);
     a_ranks_set :
     assert property (entry_r[i].valid |-> entry_r[i].ranks[0]);
+    logic [NPH-1:0] entry_pre;
+    assign entry_pre = entry_r[i].pre;
+    a_due_pre_kept :
+    assert property (valid[i] && due[i] && !fired[i] && !i_insert && remove_from == '0 && !i_fire
+                     |=> entry_pre == $past(
+        entry_pre
+    ));
     if (i < DEPTH - 1) begin : g_pair
       a_packed :
       assert property (entry_r[i+1].valid |-> entry_r[i].valid);

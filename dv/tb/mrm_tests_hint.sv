@@ -1085,13 +1085,12 @@ module mrm_tests_hint
 
     // A (5 ranks) pushed first but due last; B (3 ranks) and C (7 ranks) share
     // a time. The table fires one hint per cycle, so C fires one tick after B,
-    // with T - now one below the lead of its unmeasured ranks, and is late.
+    // but it is judged on the sample in which both became due and is not late.
     clear_edges();
     read_time(t0);
     push_hint(t0 + ticks(150.0), 21, 100 * QUARTER_AMPS, units_for(60.0), HPUSH_OK, HEV_ACTED, a);
     push_hint(t0 + ticks(100.0), 22, 60 * QUARTER_AMPS, units_for(80.0), HPUSH_OK, HEV_ACTED, b);
-    push_hint(t0 + ticks(100.0), 23, 150 * QUARTER_AMPS, units_for(20.0), HPUSH_OK, HEV_ACTED_LATE,
-              c);
+    push_hint(t0 + ticks(100.0), 23, 150 * QUARTER_AMPS, units_for(20.0), HPUSH_OK, HEV_ACTED, c);
     check(hints[a].need == 5 && hints[b].need == 3 && hints[c].need == 7, $sformatf(
           "needs %0d %0d %0d, expected 5 3 7", hints[a].need, hints[b].need, hints[c].need));
 
@@ -1121,14 +1120,14 @@ module mrm_tests_hint
     wait_time(hint_end(a) + time_t'(100));
     check(tb.u_dut.hold == '0 && tb.u_dut.prearm == '0, "holds left after every hint ended");
 
-    // C at its fire, then B and A each at its T
+    // B and C at their T in arrival order, then A at its T
     check_outcomes("hint_order");
-    check_logged_at(c, hints[c].ts - time_t'(lead_max), "hint_order C at its fire");
     check_logged_at(b, hints[b].ts, "hint_order B");
+    check_logged_at(c, hints[c].ts, "hint_order C");
     check_logged_at(a, hints[a].ts, "hint_order A");
-    check(tdiff(hints[c].first_time, hints[b].first_time) < 0 && tdiff(
-          hints[b].first_time, hints[a].first_time) < 0,
-          "outcomes not logged in the order C, B, A");
+    check(tdiff(hints[b].first_time, hints[c].first_time) < 0 && tdiff(
+          hints[c].first_time, hints[a].first_time) < 0,
+          "outcomes not logged in the order B, C, A");
 
     // Back to two phases one at a time
     wait_settled(2, 250.0, ok);

@@ -14,13 +14,15 @@ package hint_ref_pkg;
   typedef logic [REF_RANKS-1:0] rank_mask_t;
 
   typedef struct {
-    int        id;
-    hint_tag_t tag;
-    time_t     ts;
-    time_t     fin;
-    int        need;
-    bit        fired;
-    bit        done;
+    int         id;
+    hint_tag_t  tag;
+    time_t      ts;
+    time_t      fin;
+    int         need;
+    bit         fired;
+    bit         done;
+    bit         due;
+    rank_mask_t due_short;
   } ref_hint_t;
 
   typedef struct {
@@ -163,6 +165,7 @@ package hint_ref_pkg;
       hint.need  = need;
       hint.fired = 1'b0;
       hint.done  = 1'b0;
+      hint.due   = 1'b0;
       if (tdiff(hint.fin, now) < 0) begin
         id = next_id++;
         log_event(id, tag, HEV_EXPIRED, 1'b0, cycle);
@@ -205,6 +208,13 @@ package hint_ref_pkg;
       end
     endfunction
 
+    // Entries held in reserve for a hint: one until its outcome is logged
+    function int reserved(hint_tag_t tag);
+      int index;
+      index = find(tag);
+      return (index >= 0 && !hints[index].done) ? 1 : 0;
+    endfunction
+
     // Outcomes at T, then at most one fire, then retirement at T + D
     function void step(time_t now, longint lead[REF_RANKS], longint lead_max, rank_mask_t on,
                        longint cycle);
@@ -226,22 +236,30 @@ package hint_ref_pkg;
         end
       end
 
+      // A queued hint is judged on the time sample in which it became due
       first = -1;
       foreach (hints[i]) begin
         if (!hints[i].fired) begin
-          first = i;
-          break;
+          if (tdiff(hints[i].ts, now) > lead_max) begin
+            hints[i].due = 1'b0;
+          end else if (!hints[i].due) begin
+            hints[i].due = 1'b1;
+            for (int r = 0; r < REF_RANKS; r++) begin
+              hints[i].due_short[r] = tdiff(hints[i].ts, now) < lead[r];
+            end
+          end
+          if (first < 0) begin
+            first = i;
+          end
         end
       end
-      if (first >= 0 && tdiff(hints[first].ts, now) <= lead_max) begin
-        bit     late;
-        bit     behind;
-        longint left;
-        left   = tdiff(hints[first].ts, now);
+      if (first >= 0 && hints[first].due) begin
+        bit late;
+        bit behind;
         late   = 1'b0;
         behind = 1'b0;
         for (int r = 0; r < hints[first].need; r++) begin
-          if (!on[r] && left < lead[r]) begin
+          if (!on[r] && hints[first].due_short[r]) begin
             late = 1'b1;
           end
         end

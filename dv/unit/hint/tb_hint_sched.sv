@@ -1066,16 +1066,15 @@ module tb_hint_sched;
     push_expect_result(base + 20 * GRID, 6'd4, 0, 2, HPUSH_OK);
     push_expect_result(base + 22 * GRID, 6'd5, 0, 2, HPUSH_OK);
     goto(CMD_OFFSET[0]);
-    // A tie that needs rank 3: the first fires exactly at its lead, the
-    // second one cycle later and is late
+    // A tie that needs rank 3: the second fires one cycle after the first,
+    // on the same time sample, and neither is late
     push_expect_result(base + 27 * GRID, 6'd6, 12, 2, HPUSH_OK);
     push_expect_result(base + 27 * GRID, 6'd7, 12, 2, HPUSH_OK);
     goto_time(base + 32 * GRID);
     drain();
-    expect_events(
-        '{6'd7, 6'd2, 6'd4, 6'd5, 6'd3, 6'd6, 6'd1},
-        '{HEV_ACTED_LATE, HEV_ACTED, HEV_ACTED, HEV_ACTED, HEV_ACTED, HEV_ACTED, HEV_ACTED},
-        "outcomes in time order, ties in arrival order");
+    expect_events('{6'd2, 6'd4, 6'd5, 6'd3, 6'd6, 6'd7, 6'd1},
+                  '{HEV_ACTED, HEV_ACTED, HEV_ACTED, HEV_ACTED, HEV_ACTED, HEV_ACTED, HEV_ACTED},
+                  "outcomes in time order, ties in arrival order");
     check_accounting("order");
   endtask
 
@@ -1114,6 +1113,131 @@ module tb_hint_sched;
     drain();
     set_prefetch(1'b1);
     check_accounting("prefetch toggle");
+  endtask
+
+  // Two hints with one timestamp are judged on the sample in which they became
+  // due, each by its own ranks
+  task automatic test_tie();
+    time_t t_first;
+    time_t t_second;
+    reset_all(4, 4, 2);
+    settle_ranks();
+    goto(CMD_OFFSET[0]);
+    t_first = grid_of(next_time()) + 30 * GRID;
+
+    // Ranks 2 and 3 are off; at the fire T - now = lead(3) = 6400
+    push_expect_result(t_first, 6'd1, 8, 2, HPUSH_OK);
+    push_expect_result(t_first, 6'd2, 12, 2, HPUSH_OK);
+    goto_time(t_first - 6400 + 64);
+    check(model.is_fired(6'd1) && model.is_fired(6'd2), "both hints of the tie fired");
+    check(log_count == 0, "second hint of the tie late at its fire");
+    check(hold[3:0] == 4'b1111 && prearm[3:0] == 4'b1000,
+          "tie holds ranks 0 to 3 and pre-activates rank 3");
+    goto_time(t_first + 64);
+    check(log_count == 2 && rank_on_full[3:0] == 4'b1111, "both hints of the tie acted at T");
+    goto_time(t_first + 2 * GRID);
+
+    // Pushed inside the leads of ranks 2 and 3, which are off again
+    goto(CMD_OFFSET[0]);
+    t_second = grid_of(next_time()) + 4 * GRID;
+    check(rank_on_full[3:2] == 2'b00, "ranks 2 and 3 off before the second tie");
+    push_expect_result(t_second, 6'd3, 4, 2, HPUSH_OK);
+    push_expect_result(t_second, 6'd4, 8, 2, HPUSH_OK);
+    idle(20);
+    check(log_count == 3, "only the hint that needs rank 2 is late at its fire");
+    goto_time(t_second + 4 * GRID);
+    drain();
+    expect_events('{6'd1, 6'd2, 6'd4, 6'd3}, '{HEV_ACTED, HEV_ACTED, HEV_ACTED_LATE, HEV_ACTED},
+                  "ties judged on one sample, each by its own ranks");
+    check_accounting("tie");
+  endtask
+
+  // Leads stay live after the fire: a longer lead starts pre-activation
+  // sooner, and the verdict at the fire stands
+  task automatic test_lead_live();
+    time_t ts;
+    int    bases_slow[NPH] = '{1, 2, 3, 4, 5, 6, 7, 8};
+    reset_all(4, 4, 1);
+    settle_ranks();
+    goto(CMD_OFFSET[0]);
+    ts = grid_of(next_time()) + 40 * GRID;
+    push_expect_result(ts, 6'd1, 12, 8, HPUSH_OK);
+    goto_time(ts - 6400 + 64);
+    check(model.is_fired(6'd1) && log_count == 0, "hint fired on time");
+    check(prearm[3:0] == 4'b1000, $sformatf("pre-activation %b before the retune", prearm[3:0]));
+
+    // P = 900 raises every lead to at least 9984 at T - 6272
+    goto(RETUNE);
+    retune(900, 2, 4, bases_slow, no_jitter);
+    step();
+    idle(40);
+    check(prearm[3:0] == 4'b1111, $sformatf(
+          "pre-activation %b after the leads grew, expected every rank", prearm[3:0]));
+    check(log_count == 0, "verdict at the fire revisited after the retune");
+    goto_time(ts - 16);
+    check(log_count == 0, "outcome before T");
+    goto_time(ts + 64);
+    check(log_count == 1, "no outcome at T");
+    goto_time(ts + 8 * 256 + 64);
+    check(hold == '0 && prearm == '0 && live_count == 0, "hint retired at T + D");
+    goto(RETUNE);
+    retune(360, 2, 4, default_bases, no_jitter);
+    step();
+    drain();
+    expect_events('{6'd1}, '{HEV_ACTED_LATE},
+                  "ramps at the longer period end after T, so the hint is late at T");
+    check_accounting("lead live");
+  endtask
+
+  // A hint keeps one log entry in reserve until its outcome takes it, and none
+  // after ACTED
+  task automatic test_reserve_after_acted();
+    time_t         ts;
+    hint_tag_t     tags    [$];
+    hint_outcome_e outcomes[$];
+    reset_all();
+    settle_ranks();
+    goto(CMD_OFFSET[0]);
+    ts = grid_of(next_time()) + 20 * GRID;
+    push_expect_result(ts, 6'd1, 0, 200, HPUSH_OK);
+    for (int i = 0; i < 32; i++) begin
+      cancel_hint(6'd50);
+    end
+    idle(8);
+    check(log_count == 31 && drops == 1 && live_count == 1,
+          "queued hint leaves 31 entries for extra events");
+    goto_time(ts - 16);
+    check(log_count == 31, "outcome before T");
+    goto_time(ts + 64);
+    check(log_count == 32 && drops == 1 && live_count == 1,
+          "ACTED takes the reserved entry of a full log");
+    push_expect_result(ts + 40 * GRID, 6'd2, 0, 2, HPUSH_NO_LOG);
+
+    // One pop makes room for a push while the acted hint is still live
+    cmd_pop = 1'b1;
+    step();
+    idle(4);
+    push_expect_result(ts + 40 * GRID, 6'd2, 0, 2, HPUSH_OK);
+    check(live_count == 2 && log_count == 31, "acted hint live beside the new one");
+    goto(CMD_OFFSET[0]);
+    cancel_hint(6'd1);
+    idle(8);
+    check(log_count == 31 && drops == 2 && live_count == 1,
+          "RELEASED after ACTED finds no reserve and is dropped");
+    cancel_hint(6'd2);
+    idle(8);
+    check(log_count == 32 && live_count == 0, "CANCELLED takes the reserved entry");
+    drain();
+    for (int i = 0; i < 31; i++) begin
+      tags.push_back(6'd50);
+      outcomes.push_back(HEV_CANCEL_MISS);
+    end
+    tags.push_back(6'd1);
+    outcomes.push_back(HEV_ACTED);
+    tags.push_back(6'd2);
+    outcomes.push_back(HEV_CANCELLED);
+    expect_events(tags, outcomes, "misses, ACTED and CANCELLED each in its reserved entry");
+    check_accounting("reserve after ACTED");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1278,6 +1402,9 @@ module tb_hint_sched;
     test_far();
     test_order();
     test_prefetch_toggle();
+    test_tie();
+    test_lead_live();
+    test_reserve_after_acted();
     for (int run = 0; run < 4; run++) begin
       test_random(grids);
     end
