@@ -851,6 +851,36 @@ module tb_phase_ctrl;
     check(!phase_en[4] && state_of(4) == PH_OFF_WAIT, "enable kept after the hold while waking");
   endtask
 
+  // Entry to automatic mode keeps the count, which then falls one phase at a
+  // time, the dwell counted from the last change of the count
+  task automatic test_auto_entry();
+    int shed;
+    restart(20);
+    cfg.n_cfg   = 4'd6;
+    loop_state  = LOOP_CLOSED;
+    auto_starts = 1'b1;
+    tick(3);
+    rail_run = 1'b1;
+    est_hold(0, DWELL + 2 * EST_SPACING);
+    check(n_target == 4'd6, $sformatf("target %0d in fixed mode, expected N_CFG 6", n_target));
+    cfg.auto_mode = 1'b1;
+    tick(EST_SPACING);
+    check(n_target == 4'd6, "automatic mode did not keep the count at entry");
+
+    // The count has not changed for a dwell, so the first update sheds one
+    est_update(0);
+    tick(2);
+    check(n_target == 4'd5, $sformatf("target %0d after the first update, expected 5", n_target));
+    shed = target_change_cycle;
+    while (cycle - shed < DWELL - EST_SPACING - 10) begin
+      est_hold(0, EST_SPACING);
+      check(n_target == 4'd5, "second shed within the dwell");
+    end
+    est_hold(0, 2 * EST_SPACING + 20);
+    check(n_target == 4'd4, $sformatf(
+          "target %0d a dwell after the first shed, expected 4", n_target));
+  endtask
+
   // Automatic count within N_CFG and the usable count
   task automatic test_auto_limits();
     restart(20);
@@ -899,6 +929,7 @@ module tb_phase_ctrl;
     test_force_low();
     test_wake_cancel();
     test_auto();
+    test_auto_entry();
     test_ramp_faults();
     test_auto_limits();
 
