@@ -496,6 +496,14 @@ by one, shedding the highest rank, when all of the following hold.
 * No hint holds rank N - 1 or a higher rank.
 * The fast path is not active and has not been active in the last DWELL ticks.
 
+Entering automatic mode keeps the present N. The count then changes only at
+estimate updates under the rules above, and the dwell runs from the last change
+of N, not from the change of mode. A count that has been steady for DWELL ticks
+can therefore shed one phase at the first update, and the next phase no sooner
+than DWELL ticks later. The mode change never removes phases in one step,
+which a user expects because the estimate may lag a load that fixed mode was
+carrying.
+
 8.6 Current balance
 -------------------
 
@@ -681,16 +689,36 @@ arrival order. It performs one insert, removal or fire per cycle.
 ------------------------------
 
 The lead of rank r is its wake latency plus (8 + HINT_MARGIN) x P ticks.
-L_max is the largest lead over the ranks below the usable count. The first
-QUEUED hint fires when T - now <= L_max, which includes every hint whose time
-has passed. At fire time the hint is late when some rank r < N_h that is not
-ON has T - now < lead(r), or when its T is earlier than the T of a hint that
-is already FIRED. A late hint logs ACTED_LATE at once. Any other FIRED hint
-logs ACTED at T when every rank below N_h is ON, and ACTED_LATE otherwise.
+L_max is the largest lead over the ranks below the usable count. A QUEUED hint
+becomes due in the first time sample with T - now <= L_max, which includes
+every hint whose time has passed. The first QUEUED hint fires as soon as it is
+due. The table fires one hint per cycle, so a due hint may wait some cycles
+behind another hint or a bus request.
+
+At fire time the hint is late when some rank r < N_h that is not ON had
+T - now < lead(r) in the sample in which the hint became due, or when its T is
+earlier than the T of a hint that is already FIRED. A late hint logs
+ACTED_LATE at once. Any other FIRED hint logs ACTED at T when every rank below
+N_h is ON, and ACTED_LATE otherwise.
+
+Two hints with equal timestamps become due in the same sample and are judged
+on it, each by its own ranks, and an equal T is not earlier. The second of them
+is therefore never late only because it fired a cycle after the first. This is
+what a user expects, because both hints pre-activate their ranks from the same
+T - lead(r).
 
 A FIRED hint holds every rank r < N_h (``o_hold[r]``) until T + D, and
-pre-activates rank r (``o_prearm[r]``) from T - lead(r) until T + D. A FIRED
-hint leaves the table at T + D. The outputs are the OR over the FIRED hints.
+pre-activates rank r (``o_prearm[r]``) while T - now < lead(r), until T + D. A
+FIRED hint leaves the table at T + D. The outputs are the OR over the FIRED
+hints.
+
+The leads are not frozen when a hint fires. Pre-activation follows the present
+lead(r), so a lead that grows after the fire (a longer period, a larger
+HINT_MARGIN or a slower measured wake) starts the pre-activation of its rank at
+once. The verdict at fire is not revisited, and the outcome at T shows whether
+the ranks came on. This keeps every pre-activation on the latest estimate of
+the time a rank needs to come on, which is what a user expects after changing
+the period with hints in flight.
 
 10.3 Cancel, prefetch off and the log
 -------------------------------------
@@ -708,13 +736,21 @@ are fewer than 32, so no outcome is ever lost. A RELEASED or CANCEL_MISS event
 that would take a reserved entry is dropped and counted in HINT_DROPS, which
 saturates at 65535.
 
+A hint reserves one entry from its push until its outcome (ACTED, ACTED_LATE,
+EXPIRED, CANCELLED, or RELEASED before an outcome) is logged, and the outcome
+takes that entry. The reservation is released in the cycle the outcome is
+logged. After ACTED or ACTED_LATE no entry is reserved for the hint, although
+it stays live and holds its ranks until T + D, so a RELEASED that follows is an
+extra event. Software is promised one outcome per hint, and a RELEASED after
+the outcome only reports a cancel that came too late to matter.
+
 Clearing PREFETCH_EN starts a flush that runs until the table is empty, even
 if the bit is set again, and a push waits for it. A QUEUED hint whose T + D has
 passed still fires, logs its outcome and then retires. L_max is zero when no
 rank is usable. The outcome at T and the end of a hold come at most 4 cycles
-after T and T + D, and a pre-activation starts one tick after T - lead(r). The
-late test at fire time uses the same time sample as the fire test, so a hint
-that fires on time is not late for the rank with the largest lead.
+after T and T + D, and a pre-activation starts one tick after T - lead(r). A
+hint that becomes due on time is not late for the rank with the largest lead,
+because its late test uses the sample that made it due.
 
 11 Protection
 =============
