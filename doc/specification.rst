@@ -248,9 +248,9 @@ re-initialization at its end, and OFF clears them.
 
 Protection keeps, for every phase p, a truncation run flag. A cycle in which
 ``i_truncated[p]`` is high sets it. A period start of p (``i_period_start[p]``)
-clears it when ``i_truncated[p]`` was not high in any cycle since the previous
-period start of p, up to and including this one. It is also cleared in every
-cycle in which p is not in the switching set. Each rule takes effect in the
+clears it when ``i_truncated[p]`` was high in no cycle from the previous
+period start of p up to and including this one. It is cleared in every cycle
+in which p is not in the switching set, and this clear wins over a set. Each rule takes effect in the
 next cycle. T[n] is set when, in the cycle in which sample n is accepted, the
 run flag of some phase is set or ``i_truncated`` of some phase is high.
 Protection registers it in that cycle and presents it from the next
@@ -307,9 +307,10 @@ rising edge of ``i_ff_stale`` and ``i_ff_stale`` is low, and a rise of
 ``i_ff_stale`` in the same cycle as ``i_ff_valid`` leaves FF not valid. RV is
 valid while ``i_rv_ok`` is high. The change of state, ``o_ss_skip`` and the
 new values of I, P, the histories and the target appear in the cycle of
-``o_duty_valid``. When the rail stops during an update, that update gives
-D = 0 and writes nothing back, and OFF clears the state once no update is in
-flight, also when the loop has already moved on to WAIT.
+``o_duty_valid``. An update is interrupted when the loop is OFF in any cycle from the one after
+its accept cycle up to the one before its ``o_duty_valid``. It gives D = 0 and
+writes nothing back, and OFF clears the state once no update is in flight,
+also when the loop has already moved on to WAIT.
 
 In WAIT every update gives D = 0. In SS_OPEN each update adds SS_STEP to the
 ramp r, limited to 65536, and gives
@@ -367,15 +368,17 @@ of continuous conduction, so when SKIP_EN is clear the last closed-ramp update
 is followed by a second preset that raises u to the measured output where it
 is lower.
 
-``u' = max(u[n], um[n])``, ``I[n] = sat((u' << 12) - (P[n] << 4), 36)``
+``I[n] = sat((um[n] << 12) - (P[n] << 4), 36)`` when um[n] > u[n]
 
-With SKIP_EN set, or with T[n] set, u' = u[n] and I is kept.
+With SKIP_EN set, with T[n] set, or with um[n] <= u[n], I is kept. The u of
+the loop after this preset is u'[n], which is um[n] where the preset acted and
+u[n] otherwise.
 
 Every update reports its u[n] and I[n] (``o_u``, ``o_integ``, I shown as
 I >>> 12) as the law computes them, before any preset or re-initialization
 at its end. Updates in OFF, WAIT and SS_OPEN report zero for both.
 
-SS_STEP is u16, and zero acts as one. SS_STEP sets the charge current of the
+SS_STEP is u16, and zero acts as one, in the ramp and in tstep. SS_STEP sets the charge current of the
 output capacitance during soft start (about 29 A at the reset value with
 4 mF), which, with the load, must stay below the overcurrent limits of the
 phases that start. VREF and SS_STEP must not be written during soft start. A
@@ -451,8 +454,9 @@ is active after update n
 ``I[n] = I'``, ``P[n] = P[n-1] = sat(((u'[n] << 12) - I') >>> 4, 32)``,
 ``e[n-1] = e[n]``
 
-Here u'[n] is u[n], or the value of the second preset of section 5.5 when the
-re-initialization meets it at the last closed-ramp update. When I' equals Ir,
+Here u'[n] is u[n], or the u'[n] of the second preset of section 5.5 when the
+re-initialization meets it at the last closed-ramp update, and I[n] in the
+limits is the integrator after that preset. When I' equals Ir,
 P is Pdc. At the hand-over update the loop is not yet closed, so a request
 judged there applies at once and the hand-over preset stands.
 
@@ -517,9 +521,11 @@ Reciprocal  ``RCP_DIVIDEND / VREF``                         Whenever no reciproc
 
 RCP_DIVIDEND is 27487790694, which is 2^38 / 10 rounded, so RV is
 2^38 / (10 x VREF) and serves the presets of section 5.5. VREF is taken with
-each FF and reciprocal request. ``o_rv_ok`` is high while the newest accepted
-reciprocal was computed from the present VREF, and low from reset until the
-first one is accepted. A reciprocal request is pending from the cycle it is
+each FF and reciprocal request. ``o_rv_ok`` is a register. It is high in cycle t + 1
+when, in cycle t, the newest accepted reciprocal (one strobed in cycle t
+included) was computed from the VREF of cycle t, and it is low from reset until
+the first one is accepted. It therefore rises in the cycle after
+``o_rv_valid``, together with the first use of the new RV. A reciprocal request is pending from the cycle it is
 made until its result is accepted or discarded, so a new one is made only
 after that, and only when VREF then differs from the VREF of the newest
 accepted reciprocal (or none has been accepted). A VREF below 1639 makes the quotient overflow, so no
