@@ -1,5 +1,5 @@
 # =============================================================================
-# tools.mk : commands of the team simulator and synthesis tools
+# tools.mk : commands of the team simulation, synthesis and layout tools
 # =============================================================================
 
 # ---------------------------------------------------------------------------
@@ -28,13 +28,31 @@ SYNTH_CMD      = gatesyn --top mrm_top $(addprefix --lib ,$(ASAP7_WC_LIBS)) \
                  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
                  --dont-use 'SDF*' --dont-use 'ICG*' \
                  --sdc $(SYN_SDC) --same-polarity --threads $(NPROC) \
-                 --stat $(SYNTH_DIR)/cells.txt -o $(SYNTH_DIR)/mrm_top.v -f $(RTL_F)
+                 --stat $(SYNTH_DIR)/cells.txt --stages $(SYNTH_DIR)/stages \
+                 -o $(SYNTH_DIR)/mrm_top.v -f $(RTL_F)
+
+# ---------------------------------------------------------------------------
+# Layout: the stock ASAP7 flow on the synthesized netlist
+# ---------------------------------------------------------------------------
+PNR_CMD        = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+                 DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+                 WORK_HOME=$(abspath $(PNR_DIR)) \
+                 SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR)/mrm_top.v) \
+                 OPENROAD_EXE=$(shell command -v laypnr) \
+                 YOSYS_EXE=$(shell command -v yosys) \
+                 NUM_CORES=$(NPROC) finish
+
+# ---------------------------------------------------------------------------
+# Equivalence of the routed netlist and the RTL
+# ---------------------------------------------------------------------------
+EQUIV_CMD      = tools/equiv.sh $(EQUIV_DIR) $(PNR_RESULTS)/6_final.v \
+                 $(SYNTH_DIR)/stages $(RTL_F) $(ASAP7_WC_LIBS)
 
 # ---------------------------------------------------------------------------
 # Presence of the team tools
 # ---------------------------------------------------------------------------
 .PHONY: tools-check
 tools-check:
-	@for tool in poppy gatesyn; do \
+	@for tool in poppy gatesyn laypnr eqcheck; do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
