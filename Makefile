@@ -1,17 +1,32 @@
 # =============================================================================
-# Makefile : lint, test, elaboration and synthesis of Marmolada-VRM
+# Makefile : lint, test, synthesis and layout of Marmolada-VRM
 # =============================================================================
 
-RTL_F     := rtl/mrm.f
-SYN_SDC   := syn/mrm_top.sdc
-BUILD     := build
-SYNTH_DIR := $(BUILD)/synth
-NPROC     := $(shell nproc)
-TESTS     ?= .
+RTL_F       := rtl/mrm.f
+SYN_SDC     := syn/mrm_top.sdc
+PNR_CONFIG  := syn/config.mk
+BUILD       := build
+SYNTH_DIR   := $(BUILD)/synth
+PNR_DIR     := $(BUILD)/pnr
+PNR_RESULTS := $(PNR_DIR)/results/asap7/mrm_top/base
+PNR_REPORTS := $(PNR_DIR)/reports/asap7/mrm_top/base
+EQUIV_DIR   := $(BUILD)/equiv
+GLS_DIR     := $(BUILD)/gls
+GLS_NETLIST ?= $(SYNTH_DIR)/mrm_top.v
+WALL_TIME   := $(BUILD)/wall_time
+NPROC       := $(shell nproc)
+TESTS       ?= .
+
+# A failing command in a pipe fails its recipe
+SHELL       := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
+# Wall time of a step, kept in $(WALL_TIME)/STEP.txt
+timed = mkdir -p $(WALL_TIME) && /usr/bin/time -f '$(1) %e s' -o $(WALL_TIME)/$(1).txt
 
 include tools/tools.mk
 
-.PHONY: all lint test test-verilator elab synth mutants formal clean
+.PHONY: all lint test test-verilator elab synth pnr equiv gls mutants formal clean
 
 all: lint test elab
 
@@ -53,8 +68,32 @@ elab:
 # Synthesis and timing at the slow corner
 # ---------------------------------------------------------------------------
 synth:
+	rm -rf $(SYNTH_DIR)
 	mkdir -p $(SYNTH_DIR)
-	$(SYNTH_CMD) 2>&1 | tee $(SYNTH_DIR)/synth.log
+	$(call timed,synth) $(SYNTH_CMD) 2>&1 | tee $(SYNTH_DIR)/synth.log
+
+# ---------------------------------------------------------------------------
+# Layout at the WC and BC corners, proof of the routed netlist, figures
+# ---------------------------------------------------------------------------
+pnr: synth
+	rm -rf $(PNR_DIR)
+	mkdir -p $(PNR_DIR)
+	$(call timed,layout) $(PNR_CMD) > $(PNR_DIR)/flow.log 2>&1 || \
+	  { tail -n 40 $(PNR_DIR)/flow.log; exit 1; }
+	$(MAKE) --no-print-directory equiv
+	@cat $(addprefix $(WALL_TIME)/,synth.txt layout.txt equivalence.txt)
+	python3 syn/check_layout.py $(PNR_REPORTS)
+
+equiv:
+	$(call timed,equivalence) $(EQUIV_CMD)
+
+# ---------------------------------------------------------------------------
+# Gate-level tests of the synthesized netlist
+# ---------------------------------------------------------------------------
+gls: synth
+	$(call timed,gate-level) env SIM_RUN=$(SIM_RUN) BUILD_DIR=$(CURDIR)/$(GLS_DIR) \
+	  dv/gls/run.sh $(GLS_NETLIST)
+	@cat $(WALL_TIME)/gate-level.txt
 
 clean:
 	rm -rf $(BUILD)
