@@ -492,6 +492,7 @@ module mrm_test_lib
     return sum / count;
   endfunction
 
+`ifndef GATE_LEVEL
   always @(posedge i_clk) begin
     int shift;
     if (tb.u_dut.duty_valid && tb.u_dut.loop_state == LOOP_CLOSED) begin
@@ -518,6 +519,7 @@ module mrm_test_lib
     end
     if (watch_banks && tb.u_dut.bank_change) watch_event();
   end
+`endif
 
   function automatic void reset_steps();
     quiet_step_max = 0;

@@ -126,6 +126,7 @@ module mrm_tests_loop
   endtask
 
   task automatic report_checker();
+`ifndef GATE_LEVEL
     note($sformatf(
          {
            "checker: %0d updates, latency %0d..%0d cycles, %0d fast rises, ",
@@ -148,6 +149,7 @@ module mrm_tests_loop
     check(tb.u_dut.u_checker.updates_checked > 0, "no compensator update was checked");
     check(tb.u_dut.u_checker.u_dpwm_check.oncounts_checked > 0, "no on-count was checked");
     check(tb.u_dut.u_checker.u_dpwm_check.pulses_checked > 0, "no pulse width was checked");
+`endif
   endtask
 
   // ---------------------------------------------------------------------------
@@ -170,7 +172,9 @@ module mrm_tests_loop
     tb.u_lib.meas_stop(mean, vmin, vmax);
     if (!ok) return;
     note($sformatf("soft start: Vout %.4f..%.4f V", vmin, vmax));
+`ifndef GATE_LEVEL
     check(tb.u_dut.u_checker.fast_rises == 0, "fast path tripped during the soft start");
+`endif
     tb.u_lib.check_no_fault("after the soft start");
 
     // Settling after the close, then a light load
@@ -195,6 +199,7 @@ module mrm_tests_loop
     check(!status[2], "STATUS FAST set");
     check_ff_telemetry(tb.u_lib.vin);
 
+`ifndef GATE_LEVEL
     // Every update was compared with the model
     model_updates = mrm_ref_comp_get("updates");
     check(longint'(tb.u_dut.u_checker.updates_checked) + 1 >= model_updates, $sformatf(
@@ -203,6 +208,7 @@ module mrm_tests_loop
              tb.u_dut.u_checker.lat_duty_min, tb.u_dut.u_checker.lat_duty_max, model_updates);
     check(tb.u_dut.u_checker.lat_duty_max <= 20, "sample-to-duty latency over 20 cycles");
     check(tb.u_dut.u_checker.fast_rises == 0, "fast path tripped in steady state");
+`endif
     tb.u_lib.check_no_fault("end of loop_fixed");
     report_checker();
   endtask
@@ -269,6 +275,7 @@ module mrm_tests_loop
     report_checker();
   endtask
 
+`ifndef GATE_LEVEL
   // ---------------------------------------------------------------------------
   // bank_switch: bank change under load with the phase count
   // ---------------------------------------------------------------------------
@@ -605,5 +612,6 @@ module mrm_tests_loop
     tb.u_lib.check_no_fault("end of respace");
     report_checker();
   endtask
+`endif
 
 endmodule

@@ -93,7 +93,11 @@ module tb;
       .o_irq         (o_irq)
   );
 
+  // The netlist has no internal signals, so GATE_LEVEL leaves out the checker,
+  // the probing tests and the cover points and keeps the port checks
+`ifndef GATE_LEVEL
   bind mrm_top mrm_top_checker u_checker (.*);
+`endif
 
   // ---------------------------------------------------------------------------
   // Bus master and tests
@@ -127,13 +131,17 @@ module tb;
       .o_rst_n(i_rst_n)
   );
 
+`ifndef GATE_LEVEL
   mrm_tests_regs u_regs (.i_clk(i_clk));
+`endif
 
   mrm_tests_loop u_loop (.i_clk(i_clk));
 
+`ifndef GATE_LEVEL
   mrm_tests_hint u_hint (.i_clk(i_clk));
 
   mrm_tests_protect u_prot (.i_clk(i_clk));
+`endif
 
   // ---------------------------------------------------------------------------
   // Plant, stepped after each rising edge with the outputs of that cycle
@@ -240,6 +248,14 @@ module tb;
 
     u_lib.set_defaults();
     u_lib.reset_dut(8);
+`ifdef GATE_LEVEL
+    case (test_name)
+      "loop_fixed": u_loop.loop_fixed();
+      "static_acc": u_loop.static_acc();
+      "vin_step":   u_loop.vin_step();
+      default:      check(0, $sformatf("test %s does not run on the netlist", test_name));
+    endcase
+`else
     case (test_name)
       "regs":         u_regs.run();
       "loop_fixed":   u_loop.loop_fixed();
@@ -266,6 +282,7 @@ module tb;
       if (u_prot.own_test(test_name)) u_prot.run(test_name);
       else check(0, $sformatf("unknown test %s", test_name));
     endcase
+`endif
     u_lib.wait_cycles(50);
     finish_test();
   end
