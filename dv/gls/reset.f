@@ -1,0 +1,4 @@
+rtl/mrm_pkg.sv
+rtl/mrm_reg_pkg.sv
+dv/tb/mrm_tb_pkg.sv
+dv/gls/tb_gls_reset.sv
