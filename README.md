@@ -58,6 +58,8 @@ C reference model bit for bit. The RTL is SystemVerilog at one clock of
 - Design Review (`doc/design_review.rst`): faults found in the plan and the
   tests that cover them.
 - Formal Proofs (`doc/formal.rst`): what each proof shows and its size.
+- Implementation (`doc/implementation.rst`): constraints, synthesis, layout,
+  the equivalence proof and the gate-level tests.
 - Register header for software: `sw/mrm_regs.h`.
 - Team tools and versions: `tools/README.rst`.
 
@@ -76,10 +78,15 @@ distribution packages it needs and calls `make lint`, `make elab`,
 | `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.txt`, each against its test, with the equivalence proofs of survivors |
 | `make formal` | SymbiYosys proofs of the divider, bus slave, DPWM phase, hint table and scheduler at small sizes (Formal Proofs, `doc/formal.rst`) |
 | `make synth` | Synthesis and timing of the whole block at the ASAP7 slow corner, 360 MHz |
+| `make pnr` | Synthesis, layout of the whole block by the ASAP7 OpenROAD flow scripts at the WC and BC corners (`syn/config.mk`, `syn/mrm_top.sdc`), the equivalence proof of the routed netlist, and last `syn/check_layout.py`, which prints the figures and fails on a missing report, an unrouted net, a router DRC violation or negative slack |
+| `make equiv` | The equivalence proof of the last routed netlist against the RTL alone |
+| `make gls` | Synthesis, then `top_loop_fixed_1` built with GATE_LEVEL and the reset bench `dv/gls/tb_gls_reset.sv` on the synthesized netlist (`GLS_NETLIST` names another netlist) |
 
 The simulator, synthesis, layout and equivalence tools are named only in
-`tools/`, whose README gives their versions and the step each one runs. The
-layout target (`make pnr`) is not written yet.
+`tools/`, whose README gives their versions and the step each one runs.
+`make pnr`, `make equiv` and `make gls` need the ASAP7 platform of the
+OpenROAD flow scripts in `$FLOW_HOME` and are not part of CI. Each target
+records its wall time in `build/wall_time/`.
 
 ## Measured results
 
@@ -96,7 +103,40 @@ synthesis tool, with the make target named in each row.
 | Compensator duty against its double-precision twin, 100,000 unsaturated updates | within 2 LSB | 0.64 LSB | `make test` (`comp`) |
 | IMON strobe to the end of a pulse over the limit | at most 5 cycles | 2 cycles | `make test` (`top_overload_*`, `top_imon_same_cycle`) |
 | Divider, exhaustive at 10 bits and 200,000 random full-width operands | q x d + r = a, r < d | no error | `make test` (`div_srt4`) |
-| Synthesis at 2.78 ns, ASAP7 slow corner, by the tool's layout estimate | no negative slack | +10 ps, 67,317 cells, 12,492 registers | `make synth` |
+| Synthesis at 2.78 ns, ASAP7 slow corner, by the tool's layout estimate | no negative slack | +18 ps, 67,254 cells, 12,492 registers, 9,642 um2 | `make synth` |
+
+### Layout
+
+The whole block was laid out in one piece, with no reduction in size. The
+figures below come from the routed layout, timed after extraction at both
+corners, and from the gate-level simulations. WC is the slow corner (SS,
+0.63 V, 100 C) and BC the fast one (FF, 0.77 V, 25 C).
+
+| Figure | Target | Measured | Target that measured it |
+|---|---|---|---|
+| Setup slack at 2.78 ns, WC | no negative slack | +32.9 ps (shortest period 2.747 ns) | `make pnr` |
+| Hold slack, WC | no negative slack | +70.2 ps | `make pnr` |
+| Setup slack, BC | no negative slack | +708.2 ps | `make pnr` |
+| Hold slack, BC | no negative slack | +8.5 ps | `make pnr` |
+| Cells after layout | reported only | 83,252 logic cells (10,675 hold buffers and 305 clock buffers among them), 82,771 tap and fill cells | `make pnr` |
+| Cell area, core and die | reported only | 11,040 um2 of cells, core 19,222 um2, die 20,412 um2 | `make pnr` |
+| Core utilization | reported only | 57.4% | `make pnr` |
+| Routing | no unrouted net, no router DRC violation | 86,831 signal nets, 0 unrouted, 0 violations, 404,353 um of wire | `make pnr` |
+| Slew, capacitance and fanout limits | no violation | 0 violations | `make pnr` |
+| Routed netlist against the RTL | proved equal | equivalent (exit 0) | `make pnr`, `make equiv` |
+| `top_loop_fixed_1` on the synthesized netlist | passes | 538 checks passed, Vout figures equal to the RTL run | `make gls` |
+| Control outputs after reset from X, synthesized netlist | never unknown | 433 checks passed | `make gls` |
+
+Both gate-level tests also passed on the routed netlist
+(`make gls GLS_NETLIST=build/pnr/results/asap7/mrm_top/base/6_final.v`). The
+wall times below were measured on 8 cores shared with other jobs.
+
+| Step | Wall time |
+|---|---|
+| Synthesis | 17 s |
+| Layout, floorplan to GDS | 213 s |
+| Equivalence proof of the routed netlist | 36 s |
+| Gate-level tests | 11 s |
 
 ## Known issues
 
@@ -108,7 +148,8 @@ reported, but do not fail it.
 |---|---|
 | `top_skip_soft_start` fails | With one phase at 400 kHz, skip mode and 5 A, the converter is in discontinuous conduction, where the duty that holds 0.75 V is about a quarter below FF. The loop closes at u = 0 and the integrator of that bank needs about 170 us to get there, so Vout drifts to +43 mV after soft start. The soft-start ramp itself stays below +10 mV only with SS_STEP 16 (at 64 it reached +13 mV). |
 | Overload recovery | After 15 us in current limit the output overshoots by about 65 mV on recovery, because the integrator freezes on a duty clamp but not while phases are truncated. A 25 us overload at 1 MHz tripped OV on recovery. |
-| Timing is an estimate | The +10 ps slack comes from the synthesis tool's estimate of the layout. No place and route, equivalence check or gate-level simulation has been run. |
+| Hold buffers at the ports | Clock tree synthesis adds 10,675 hold buffers, 8.9% more cell area. The worst hold slack before repair was -204 ps, on an input path (`i_axil_wdata` to `u_axil.wr_data_r`). The 50 ps minimum input delay is counted from the ideal clock at the port, while the tree inserts 180 to 210 ps, so paths from the inputs are padded (`i_rst_n` reaches every register). A minimum input delay that includes the insertion delay of the source clock would remove most of them. |
+| Gate-level tests check the ports only | Under GATE_LEVEL the checker, the cover points and the latency and compensator comparisons are left out, so the netlist runs check Vout, settling, the status and telemetry reads and the fault causes. Of the top-level tests only `loop_fixed`, `static_acc` and `vin_step` can be chosen under GATE_LEVEL, and only `top_loop_fixed_1` has been run on a netlist. |
 | Verilator runs of the top-level tests | The top-level testbench builds in Verilator but takes about 8 minutes, and the full list has not been run there. |
 | Coverage | The Verilator coverage step and the test plan are not finished, so line and branch coverage has not been measured. The cover points of `dv/tb/mrm_cover.sv` are compiled into every top-level run. |
 | Top checker and a rail start | The checker reports a false loop-state mismatch when RAIL_EN is written while an update of the OFF state is in flight. Tests write RAIL_EN after a duty strobe to avoid it. |
