@@ -20,13 +20,15 @@ mkdir -p "$build"
 models=$(printf '%s\n' "$cells"/*RVT*.v "$cells"/empty.v | paste -sd, -)
 netlist_sources=$netlist,$models
 
-# The loop test takes its seed and plusargs from the RTL test list
-read -r _ _ _ loop_seed loop_args < <(awk '$1 == "top_loop_fixed_1"' "$list")
-[[ -n ${loop_seed:-} ]] || { echo "top_loop_fixed_1 is not in $list"; exit 1; }
-
-cat > "$build/tests.txt" << LIST
-gls_loop_fixed_1 tb -DGATE_LEVEL,$netlist_sources,-f,dv/gls/tb_gate.f,dv/model/mrm_dpi.c $loop_seed $loop_args +gate_level
-gls_reset_x tb_gls_reset $netlist_sources,-f,dv/gls/reset.f 1 +gate_level
-LIST
+# Top-level tests with the seed and plusargs of the RTL test list
+: > "$build/tests.txt"
+for test in top_loop_fixed_1 top_static_acc_1; do
+  seed=
+  read -r _ _ _ seed plusargs < <(awk -v name="$test" '$1 == name' "$list") || true
+  [[ -n $seed ]] || { echo "$test is not in $list"; exit 1; }
+  echo "gls_${test#top_} tb -DGATE_LEVEL,$netlist_sources,-f,dv/gls/tb_gate.f,dv/model/mrm_dpi.c" \
+    "$seed $plusargs +gate_level" >> "$build/tests.txt"
+done
+echo "gls_reset_x tb_gls_reset $netlist_sources,-f,dv/gls/reset.f 1 +gate_level" >> "$build/tests.txt"
 
 JOBS=${JOBS:-2} BUILD_DIR=$build "$root/dv/run_tests.sh" "$build/tests.txt" "$pattern"
