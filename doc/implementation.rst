@@ -114,7 +114,7 @@ on the last layout.
 ==================
 
 The netlist runs with the kit's cell models, without their specify blocks, so
-every flip-flop starts unknown. Two tests are run, as listed below.
+every flip-flop starts unknown. Three tests are run, as listed below.
 
 =====================  ========================================================
 Test                   Checks
@@ -123,6 +123,8 @@ Test                   Checks
                        test list, built with the define GATE_LEVEL: soft start,
                        Vout after the close and at 20 A, STATUS, FF against the
                        C model and Vref/Vin, and no fault cause
+``gls_static_acc_1``   ``top_static_acc_1`` in the same way: mean Vout against the
+                       setpoint at four loads
 ``gls_reset_x``        ``dv/gls/tb_gls_reset.sv``: some outputs are unknown before
                        the first edge, all take their reset values (Interface
                        Specification, section 2) from the first edge with

@@ -80,7 +80,7 @@ distribution packages it needs and calls `make lint`, `make elab`,
 | `make synth` | Synthesis and timing of the whole block at the ASAP7 slow corner, 360 MHz |
 | `make pnr` | Synthesis, layout of the whole block by the ASAP7 OpenROAD flow scripts at the WC and BC corners (`syn/config.mk`, `syn/mrm_top.sdc`), the equivalence proof of the routed netlist, and last `syn/check_layout.py`, which prints the figures and fails on a missing report, an unrouted net, a router DRC violation or negative slack |
 | `make equiv` | The equivalence proof of the last routed netlist against the RTL alone |
-| `make gls` | Synthesis, then `top_loop_fixed_1` built with GATE_LEVEL and the reset bench `dv/gls/tb_gls_reset.sv` on the synthesized netlist (`GLS_NETLIST` names another netlist) |
+| `make gls` | Synthesis, then `top_loop_fixed_1` and `top_static_acc_1` built with GATE_LEVEL and the reset bench `dv/gls/tb_gls_reset.sv` on the synthesized netlist (`GLS_NETLIST` names another netlist) |
 
 The simulator, synthesis, layout and equivalence tools are named only in
 `tools/`, whose README gives their versions and the step each one runs.
@@ -125,9 +125,10 @@ corners, and from the gate-level simulations. WC is the slow corner (SS,
 | Slew, capacitance and fanout limits | no violation | 0 violations | `make pnr` |
 | Routed netlist against the RTL | proved equal | equivalent (exit 0) | `make pnr`, `make equiv` |
 | `top_loop_fixed_1` on the synthesized netlist | passes | 538 checks passed, Vout figures equal to the RTL run | `make gls` |
+| Static accuracy on the synthesized netlist, `top_static_acc_1` (10.8 V, 5 to 240 A) | within 0.5 mV | -0.007 to +0.003 mV, 496 checks passed | `make gls` |
 | Control outputs after reset from X, synthesized netlist | never unknown | 433 checks passed | `make gls` |
 
-Both gate-level tests also passed on the routed netlist
+The three gate-level tests also passed on the routed netlist
 (`make gls GLS_NETLIST=build/pnr/results/asap7/mrm_top/base/6_final.v`). The
 wall times below were measured on 8 cores shared with other jobs.
 
@@ -136,7 +137,7 @@ wall times below were measured on 8 cores shared with other jobs.
 | Synthesis | 17 s |
 | Layout, floorplan to GDS | 213 s |
 | Equivalence proof of the routed netlist | 36 s |
-| Gate-level tests | 11 s |
+| Gate-level tests | 50 s |
 
 ## Known issues
 
@@ -149,7 +150,7 @@ reported, but do not fail it.
 | `top_skip_soft_start` fails | With one phase at 400 kHz, skip mode and 5 A, the converter is in discontinuous conduction, where the duty that holds 0.75 V is about a quarter below FF. The loop closes at u = 0 and the integrator of that bank needs about 170 us to get there, so Vout drifts to +43 mV after soft start. The soft-start ramp itself stays below +10 mV only with SS_STEP 16 (at 64 it reached +13 mV). |
 | Overload recovery | After 15 us in current limit the output overshoots by about 65 mV on recovery, because the integrator freezes on a duty clamp but not while phases are truncated. A 25 us overload at 1 MHz tripped OV on recovery. |
 | Hold buffers at the ports | Clock tree synthesis adds 10,675 hold buffers, 8.9% more cell area. The worst hold slack before repair was -204 ps, on an input path (`i_axil_wdata` to `u_axil.wr_data_r`). The 50 ps minimum input delay is counted from the ideal clock at the port, while the tree inserts 180 to 210 ps, so paths from the inputs are padded (`i_rst_n` reaches every register). A minimum input delay that includes the insertion delay of the source clock would remove most of them. |
-| Gate-level tests check the ports only | Under GATE_LEVEL the checker, the cover points and the latency and compensator comparisons are left out, so the netlist runs check Vout, settling, the status and telemetry reads and the fault causes. Of the top-level tests only `loop_fixed`, `static_acc` and `vin_step` can be chosen under GATE_LEVEL, and only `top_loop_fixed_1` has been run on a netlist. |
+| Gate-level tests check the ports only | Under GATE_LEVEL the checker, the cover points and the latency and compensator comparisons are left out, so the netlist runs check Vout, settling, the status and telemetry reads and the fault causes. Of the top-level tests only `loop_fixed`, `static_acc` and `vin_step` can be chosen under GATE_LEVEL, and only `top_loop_fixed_1` and `top_static_acc_1` have been run on a netlist. |
 | Verilator runs of the top-level tests | The top-level testbench builds in Verilator but takes about 8 minutes, and the full list has not been run there. |
 | Coverage | The Verilator coverage step and the test plan are not finished, so line and branch coverage has not been measured. The cover points of `dv/tb/mrm_cover.sv` are compiled into every top-level run. |
 | Top checker and a rail start | The checker reports a false loop-state mismatch when RAIL_EN is written while an update of the OFF state is in flight. Tests write RAIL_EN after a duty strobe to avoid it. |
