@@ -130,14 +130,16 @@ corners, and from the gate-level simulations. WC is the slow corner (SS,
 
 The three gate-level tests also passed on the routed netlist
 (`make gls GLS_NETLIST=build/pnr/results/asap7/mrm_top/base/6_final.v`). The
-wall times below were measured on 8 cores shared with other jobs.
+wall times below were measured in two runs from an empty `build/` on 8 cores
+shared with other jobs, and both runs gave the same figures.
 
 | Step | Wall time |
 |---|---|
 | Synthesis | 17 s |
-| Layout, floorplan to GDS | 213 s |
-| Equivalence proof of the routed netlist | 36 s |
-| Gate-level tests | 50 s |
+| Layout, floorplan to GDS | 171 to 213 s |
+| Equivalence proof of the routed netlist | 36 to 43 s |
+| All of `make pnr` | 3 min 51 s to 4 min 28 s |
+| Gate-level tests (`make gls`, after synthesis) | 50 s |
 
 ## Known issues
 
