@@ -130,7 +130,7 @@ corners, and from the gate-level simulations. WC is the slow corner (SS,
 
 The three gate-level tests also passed on the routed netlist
 (`make gls GLS_NETLIST=build/pnr/results/asap7/mrm_top/base/6_final.v`). The
-wall times below were measured in two runs from an empty `build/` on 8 cores
+wall times below were measured in two full runs of `make pnr` on 8 cores
 shared with other jobs, and both runs gave the same figures.
 
 | Step | Wall time |
