@@ -32,8 +32,15 @@ run_one() {
       timeout "${TEST_TIMEOUT:-900}" "$build/$name/program" "$seed" "$@" >> "$log" 2>&1
     rc=$?
   else
-    timeout "${TEST_TIMEOUT:-900}" "$sim" "$top" "$build/$name" "$seed" "${args[@]}" "$@" > "$log" 2>&1
-    rc=$?
+    # The seed column is the only seed of a line, and the testbench reads it as +SEED
+    if [[ " $* " == *" +SEED="* ]]; then
+      echo "line $name gives +SEED, which comes from the seed column only" > "$log"
+      rc=2
+    else
+      timeout "${TEST_TIMEOUT:-900}" "$sim" "$top" "$build/$name" "$seed" "${args[@]}" "$@" \
+        "+SEED=$seed" > "$log" 2>&1
+      rc=$?
+    fi
   fi
   local summary
   summary=$(grep -E '^([A-Za-z_]+: )?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)

@@ -231,8 +231,11 @@ module tb;
   initial begin
     longint budget_us;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "regs";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     budget = default_budget(test_name);
+    if (!$value$plusargs("SEED=%d", seed)) begin
+      check(0, "no +SEED given, the run has no seed to repeat");
+      finish_test();
+    end
     if ($value$plusargs("BUDGET_US=%d", budget_us)) budget = budget_us * 360;
     seed_random(seed);
     mrm_plant_init(seed);
