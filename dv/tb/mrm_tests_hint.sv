@@ -248,18 +248,24 @@ module mrm_tests_hint
     bit     shed_ok;
     bit     shed_no;
     int     held_top;
+    int     held_early;
     if (auto_check && tb.u_dut.rail_run && tb.u_dut.itot_valid &&
         tb.u_dut.loop_state == LOOP_CLOSED) begin
       n_old        = int'(tb.u_dut.n_target);
       since_change = tb.u_lib.cycle_r - count_change_cycle;
       since_fast   = tb.u_lib.cycle_r - fast_cycle;
+      held_early   = -1;
+      for (int r = 0; r < NPH; r++) if (tb.u_dut.hold[r] || tb.u_dut.prearm[r]) held_early = r;
       repeat (COUNT_SETTLE / 2) @(posedge i_clk);
       estimate = int'(tb.u_dut.est);
       held_top = -1;
       for (int r = 0; r < NPH; r++) if (tb.u_dut.hold[r] || tb.u_dut.prearm[r]) held_top = r;
       repeat (COUNT_SETTLE / 2) @(posedge i_clk);
       n_new = int'(tb.u_dut.n_target);
-      if (tb.u_lib.cycle_r - usable_change_cycle > 4 * COUNT_SETTLE &&
+
+      // A hold that ends between the update and the sample is not judged
+      if ((held_early >= n_old - 1) == (held_top >= n_old - 1) &&
+          tb.u_lib.cycle_r - usable_change_cycle > 4 * COUNT_SETTLE &&
           tb.u_lib.cycle_r - cfg_change_cycle > 4 * COUNT_SETTLE && tb.u_dut.prearm == '0) begin
         want = clamp_count(count_for(estimate, int'(tb.u_dut.cfg.n_cfg)));
         shed_ok = n_old > int'(tb.u_dut.cfg.n_min) && estimate < threshold(n_old) - hyst &&
@@ -655,10 +661,6 @@ module mrm_tests_hint
     tb.u_lib.wr(A_OFF_MIN, data_t'(off_min));
   endtask
 
-  // RAIL_EN is written in the middle of an error-sample interval, so that no
-  // update is in flight when the loop leaves OFF. The compensator check in the
-  // top checker expects the loop state of an update to be the one at its
-  // acceptance, which the state change out of OFF would otherwise overtake.
   task automatic rail_up(output bit ok);
     data_t  data;
     int     polls;
@@ -670,12 +672,8 @@ module mrm_tests_hint
       polls++;
     end while (data[4] && polls < 100);
     check(!data[4], "STATUS VIN_UV still set before RAIL_EN");
-    @(posedge i_clk iff tb.u_dut.err_valid);
-    tb.u_lib.wait_cycles(12);
-    tb.u_axi.zero_delay = 1;
     start = tb.u_lib.cycle_r;
     tb.u_lib.wr(A_CTRL, tb.u_lib.ctrl_word(1));
-    tb.u_axi.zero_delay = 0;
     tb.u_lib.wait_loop_state(LOOP_CLOSED, RAIL_UP_US, ok);
     check(ok, $sformatf("loop not CLOSED within %.0f us of RAIL_EN", RAIL_UP_US));
     if (!ok) tb.u_lib.dump_status();
@@ -1438,12 +1436,7 @@ module mrm_tests_hint
     push_ahead(40.0, 3, 200.0, 30.0, HPUSH_OK, HEV_ACTED_LATE, index);
     wait (tb.u_dut.hold[7]);
     fire_time = now();
-    // The write follows a wrap, because the DPWM checker does not follow a
-    // PERIOD write in the last 32 counts, which the DPWM takes a period later
-    @(posedge i_clk iff tb.u_dut.wrap);
-    tb.u_axi.zero_delay = 1;
     tb.u_lib.wr(A_PERIOD, 32'd900);
-    tb.u_axi.zero_delay = 0;
     check_edge(hold_seen[7], hold_rise[7], hints[index].ts - time_t'(lead_max),
                "period change: fire at T - L_max");
     wait_time(hints[index].ts);

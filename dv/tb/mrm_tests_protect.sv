@@ -796,13 +796,7 @@ module mrm_tests_protect
                         "PHASE_CAUSE[%0d] after a rail fault", p));
   endtask
 
-  // The write lands just after an update, so that no sample accepted in OFF is still in
-  // flight when the loop enters WAIT. The top checker compares the state of such an
-  // update with the state at its acceptance.
   task automatic write_rail_en(input bit rail);
-    longint deadline;
-    deadline = now() + 200;
-    while (!tb.u_dut.duty_valid && now() < deadline) @(posedge i_clk);
     tb.u_lib.wr(A_CTRL, tb.u_lib.ctrl_word(rail));
   endtask
 

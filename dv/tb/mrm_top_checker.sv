@@ -179,6 +179,7 @@ module mrm_top_checker
     update_t upd;
     int accepted;
     int lat;
+    int state_exp;
     bit found;
 
     c = cycle_r;
@@ -344,6 +345,10 @@ module mrm_top_checker
           lat = int'(c - upd.port_cycle) + 1;
           if (lat < lat_duty_min) lat_duty_min = lat;
           if (lat > lat_duty_max) lat_duty_max = lat;
+          // An update accepted in OFF gives its duty in WAIT when the rail started
+          // while it was in flight, because the loop leaves OFF in the cycle after
+          // the rail runs
+          state_exp = (upd.state == int'(LOOP_OFF) && rail_run_r) ? int'(LOOP_WAIT) : upd.state;
           if (upd.aborted == 0) begin
             updates_checked++;
             check(int'(duty) == upd.duty, $sformatf(
@@ -351,8 +356,8 @@ module mrm_top_checker
             check(int'(comp_u) == upd.u, $sformatf("u %0d, model %0d", int'(comp_u), upd.u));
             check(int'(comp_i) == upd.integ, $sformatf("I %0d, model %0d", int'(comp_i), upd.integ
                   ));
-            check(int'(loop_state) == upd.state, $sformatf(
-                  "loop state %0d, model %0d", int'(loop_state), upd.state));
+            check(int'(loop_state) == state_exp, $sformatf(
+                  "loop state %0d, model %0d", int'(loop_state), state_exp));
             check(int'(fast) == upd.fast, $sformatf("fast %0b, model %0d", fast, upd.fast));
             check(int'(ss_skip) == upd.ss_skip, $sformatf(
                   "ss_skip %0b, model %0d", ss_skip, upd.ss_skip));

@@ -135,6 +135,8 @@ module tb;
 
   mrm_tests_protect u_prot (.i_clk(i_clk));
 
+  mrm_tests_edge u_edge (.i_clk(i_clk));
+
   // ---------------------------------------------------------------------------
   // Plant, stepped after each rising edge with the outputs of that cycle
   // ---------------------------------------------------------------------------
@@ -199,6 +201,8 @@ module tb;
       "hint_rampout": return 400_000;
       "shed_fast":    return 300_000;
       "auto_count":   return 500_000;
+      "rail_sample":  return 600_000;
+      "period_edge":  return 2_500_000;
       "fault_oc", "fault_stage", "fault_ready_lost", "fault_wake_timeout",
       "fault_ready_stuck", "fault_ov", "fault_uv", "fault_vin_uv", "fault_no_phase",
       "overload_1mhz", "overload_400khz", "count_change_oc", "shed_fast_path",
@@ -265,6 +269,8 @@ module tb;
       "hint_rampout": u_hint.hint_rampout();
       "shed_fast":    u_hint.shed_fast();
       "auto_count":   u_hint.auto_count();
+      "rail_sample":  u_edge.rail_sample();
+      "period_edge":  u_edge.period_edge();
       default:
       if (u_prot.own_test(test_name)) u_prot.run(test_name);
       else check(0, $sformatf("unknown test %s", test_name));
