@@ -11,4 +11,5 @@ dv/tb/mrm_tests_loop.sv
 dv/tb/mrm_tests_hint.sv
 dv/tb/mrm_tests_protect.sv
 dv/tb/mrm_tests_edge.sv
+dv/tb/mrm_tests_random.sv
 dv/tb/tb_top.sv
