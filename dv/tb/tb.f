@@ -12,4 +12,5 @@ dv/tb/mrm_tests_hint.sv
 dv/tb/mrm_tests_protect.sv
 dv/tb/mrm_tests_edge.sv
 dv/tb/mrm_tests_random.sv
+dv/tb/mrm_tests_hint_rules.sv
 dv/tb/tb_top.sv

@@ -139,6 +139,8 @@ module tb;
 
   mrm_tests_random u_random (.i_clk(i_clk));
 
+  mrm_tests_hint_rules u_rules (.i_clk(i_clk));
+
   // ---------------------------------------------------------------------------
   // Plant, stepped after each rising edge with the outputs of that cycle
   // ---------------------------------------------------------------------------
@@ -206,6 +208,7 @@ module tb;
       "rail_sample":  return 600_000;
       "period_edge":  return 2_500_000;
       "random":       return 2_500_000;
+      "hint_tie", "hint_lead", "hint_reserve", "auto_entry": return 1_500_000;
       "fault_oc", "fault_stage", "fault_ready_lost", "fault_wake_timeout",
       "fault_ready_stuck", "fault_ov", "fault_uv", "fault_vin_uv", "fault_no_phase",
       "overload_1mhz", "overload_400khz", "count_change_oc", "shed_fast_path",
@@ -275,6 +278,10 @@ module tb;
       "rail_sample":  u_edge.rail_sample();
       "period_edge":  u_edge.period_edge();
       "random":       u_random.run();
+      "hint_tie":     u_rules.hint_tie();
+      "hint_lead":    u_rules.hint_lead();
+      "hint_reserve": u_rules.hint_reserve();
+      "auto_entry":   u_rules.auto_entry();
       default:
       if (u_prot.own_test(test_name)) u_prot.run(test_name);
       else check(0, $sformatf("unknown test %s", test_name));
