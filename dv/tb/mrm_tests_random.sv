@@ -170,6 +170,9 @@ module mrm_tests_random
   int outcomes_early = 0;
   int outcome_count[8];
   int pushes = 0;
+  int cancels_past = 0;
+  int cancels_lead = 0;
+  int cancels_ahead = 0;
   time_t last_at_t_ts;
   bit last_at_t_valid = 0;
 
@@ -492,6 +495,9 @@ module mrm_tests_random
     end
     pick = live[random_below(live.size())];
     note($sformatf("cancel of tag %0d, T - now %0d", hints[pick].tag, tdiff(hints[pick].ts, tnow())));
+    if (tdiff(hints[pick].ts, tnow()) < 0) cancels_past++;
+    else if (tdiff(hints[pick].ts, tnow()) < 14_400) cancels_lead++;
+    else cancels_ahead++;
     hints[pick].stopped   = 1;
     hints[pick].stop_time = tnow();
     tb.u_lib.wr(A_HINT_CANCEL, data_t'(hints[pick].tag));
@@ -803,6 +809,8 @@ module mrm_tests_random
              tb.u_dut.u_checker.u_dpwm_check.offsets_checked, rail_trips);
     check(tb.u_dut.u_checker.updates_checked > 1000, "too few compensator updates checked");
     check(tb.u_dut.u_checker.u_dpwm_check.pulses_checked > 1000, "too few pulses checked");
+    $display("random: cancels of live hints past T %0d, inside the largest lead %0d, further ahead %0d",
+             cancels_past, cancels_lead, cancels_ahead);
     check(pushes > 10, "too few hints pushed");
   endtask
 
