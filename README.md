@@ -67,6 +67,12 @@ The test command is `make test`. CI runs `bash .ci/run`, which installs the
 distribution packages it needs and calls `make lint`, `make elab`,
 `make test`, `make mutants` and `make formal`.
 
+Every line of the test list gives its seed, which the runner passes to the
+simulator and, as `+SEED`, to the testbench. The seed drives the testbench's
+own generator, the plant's noise and the bus timing, and a top-level run
+without one fails. The `top_random_*` lines change modes at random while the
+loop runs and differ only in their seed.
+
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped file list `rtl/mrm.f`, waivers with reasons in `rtl/lint_waivers.vlt` |
