@@ -603,6 +603,23 @@ module mrm_tests_random
     end
   endtask
 
+  // Moment of every rail stop, for the case of a trip
+  logic rail_run_r = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (rail_run_r && !tb.u_dut.rail_run)
+      note($sformatf(
+           "rail stopped: Vout %.4f V, load %.1f A, duty %0d, I %0d, skip %0b, %0d phases switching",
+           mrm_plant_get("vout"),
+           mrm_plant_get("iload"),
+           tb.u_dut.duty,
+           $signed(tb.u_dut.comp_i),
+           tb.u_dut.cfg.skip_en,
+           tb.u_dut.n_switching
+           ));
+    rail_run_r = tb.u_dut.rail_run;
+  end
+
   // ---------------------------------------------------------------------------
   // Mode changes
   // ---------------------------------------------------------------------------

@@ -118,4 +118,5 @@ reported, but do not fail it.
 | Verilator runs of the top-level tests | The top-level testbench builds in Verilator but takes about 8 minutes, and the full list has not been run there. |
 | Count above N_CFG after a hint | In automatic mode a hint can keep more phases than N_CFG allows. When it ends, the count falls to N_CFG at once, while the Block Specification, section 8.1, has it fall one phase at a time under the shedding rules. `top_random_2` and `top_random_4` fail on it. |
 | Hints with one timestamp | The second of two hints with equal T is logged ACTED_LATE at its fire, one tick after the first, although both are judged on the sample in which they became due. `top_hint_tie` fails on it, and `top_hint_order` still expects the old outcome. |
+| Integrator windup at no load | With skip on and no load the output stays above Vref, and the integrator winds toward negative saturation because a DUTY_MIN of zero never counts as a low clamp. A later load step, or skip turned off, then trips UV. `top_random_11` and `top_random_12` fail on it. |
 | Coverage | The Verilator coverage step and the test plan are not finished, so line and branch coverage has not been measured. The cover points of `dv/tb/mrm_cover.sv` are compiled into every top-level run. |
