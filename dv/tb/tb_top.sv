@@ -143,6 +143,12 @@ module tb;
   mrm_tests_protect u_prot (.i_clk(i_clk));
 `endif
 
+  mrm_tests_edge u_edge (.i_clk(i_clk));
+
+  mrm_tests_random u_random (.i_clk(i_clk));
+
+  mrm_tests_hint_rules u_rules (.i_clk(i_clk));
+
   // ---------------------------------------------------------------------------
   // Plant, stepped after each rising edge with the outputs of that cycle
   // ---------------------------------------------------------------------------
@@ -207,6 +213,10 @@ module tb;
       "hint_rampout": return 400_000;
       "shed_fast":    return 300_000;
       "auto_count":   return 500_000;
+      "rail_sample":  return 600_000;
+      "period_edge":  return 2_500_000;
+      "random":       return 2_500_000;
+      "hint_tie", "hint_lead", "hint_reserve", "auto_entry": return 1_500_000;
       "fault_oc", "fault_stage", "fault_ready_lost", "fault_wake_timeout",
       "fault_ready_stuck", "fault_ov", "fault_uv", "fault_vin_uv", "fault_no_phase",
       "overload_1mhz", "overload_400khz", "count_change_oc", "shed_fast_path",
@@ -239,8 +249,11 @@ module tb;
   initial begin
     longint budget_us;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "regs";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     budget = default_budget(test_name);
+    if (!$value$plusargs("SEED=%d", seed)) begin
+      check(0, "no +SEED given, the run has no seed to repeat");
+      finish_test();
+    end
     if ($value$plusargs("BUDGET_US=%d", budget_us)) budget = budget_us * 360;
     seed_random(seed);
     mrm_plant_init(seed);
@@ -278,6 +291,13 @@ module tb;
       "hint_rampout": u_hint.hint_rampout();
       "shed_fast":    u_hint.shed_fast();
       "auto_count":   u_hint.auto_count();
+      "rail_sample":  u_edge.rail_sample();
+      "period_edge":  u_edge.period_edge();
+      "random":       u_random.run();
+      "hint_tie":     u_rules.hint_tie();
+      "hint_lead":    u_rules.hint_lead();
+      "hint_reserve": u_rules.hint_reserve();
+      "auto_entry":   u_rules.auto_entry();
       default:
       if (u_prot.own_test(test_name)) u_prot.run(test_name);
       else check(0, $sformatf("unknown test %s", test_name));

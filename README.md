@@ -69,6 +69,12 @@ The test command is `make test`. CI runs `bash .ci/run`, which installs the
 distribution packages it needs and calls `make lint`, `make elab`,
 `make test`, `make mutants` and `make formal`.
 
+Every line of the test list gives its seed, which the runner passes to the
+simulator and, as `+SEED`, to the testbench. The seed drives the testbench's
+own generator, the plant's noise and the bus timing, and a top-level run
+without one fails. The `top_random_*` lines change modes at random while the
+loop runs and differ only in their seed.
+
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped file list `rtl/mrm.f`, waivers with reasons in `rtl/lint_waivers.vlt` |
@@ -154,5 +160,7 @@ reported, but do not fail it.
 | Hold buffers at the ports | Clock tree synthesis adds 10,675 hold buffers, 8.9% more cell area. The worst hold slack before repair was -204 ps, on an input path (`i_axil_wdata` to `u_axil.wr_data_r`). The 50 ps minimum input delay is counted from the ideal clock at the port, while the tree inserts 180 to 210 ps, so paths from the inputs are padded (`i_rst_n` reaches every register). A minimum input delay that includes the insertion delay of the source clock would remove most of them. |
 | Gate-level tests check the ports only | Under GATE_LEVEL the checker, the cover points and the latency and compensator comparisons are left out, so the netlist runs check Vout, settling, the status and telemetry reads and the fault causes. Of the top-level tests only `loop_fixed`, `static_acc` and `vin_step` can be chosen under GATE_LEVEL, and only `top_loop_fixed_1` and `top_static_acc_1` have been run on a netlist. |
 | Verilator runs of the top-level tests | The top-level testbench builds in Verilator but takes about 8 minutes, and the full list has not been run there. |
+| Count above N_CFG after a hint | In automatic mode a hint can keep more phases than N_CFG allows. When it ends, the count falls to N_CFG at once, while the Block Specification, section 8.1, has it fall one phase at a time under the shedding rules. `top_random_2` and `top_random_4` fail on it. |
+| Hints with one timestamp | The second of two hints with equal T is logged ACTED_LATE at its fire, one tick after the first, although both are judged on the sample in which they became due. `top_hint_tie` fails on it, and `top_hint_order` still expects the old outcome. |
+| Integrator windup at no load | With skip on and no load the output stays above Vref, and the integrator winds toward negative saturation because a DUTY_MIN of zero never counts as a low clamp. A later load step, or skip turned off, then trips UV. `top_random_11` and `top_random_12` fail on it. |
 | Coverage | The Verilator coverage step and the test plan are not finished, so line and branch coverage has not been measured. The cover points of `dv/tb/mrm_cover.sv` are compiled into every top-level run. |
-| Top checker and a rail start | The checker reports a false loop-state mismatch when RAIL_EN is written while an update of the OFF state is in flight. Tests write RAIL_EN after a duty strobe to avoid it. |
