@@ -566,8 +566,13 @@ mode the estimate sets it (section 8.5). A rank that a hint pre-activates
 (``i_prearm``) is wanted, so N is at least one more than the highest such
 rank, within the usable count. A rank that a hint holds (``i_hold``) is never
 shed, but a hold alone adds no phase. In fixed mode N returns to its limit as
-soon as the pre-activation ends, and in automatic mode it then falls one phase
-at a time under the rules of section 8.5.
+soon as the pre-activation ends. In automatic mode a count that pre-activation
+raised above the estimate's count, within the limit, then falls one phase at a
+time under the rules of section 8.5. A count above the upper limit (N_CFG
+lowered, or pre-activation above N_CFG) falls to the limit, or to one more than
+the highest rank still held or pre-activated, as soon as nothing keeps it
+there, in either mode and without waiting for DWELL, because the limit is the
+configured maximum.
 
 8.2 Phase states
 ----------------

@@ -192,6 +192,13 @@ module mrm_tests_hint
   longint           usable_change_cycle = -1_000_000_000;
   longint           cfg_change_cycle = -1_000_000_000;
   logic   [   11:0] count_cfg_r = '0;
+  int               limit_falls = 0;
+
+  function automatic int count_limit();
+    int usable_count;
+    usable_count = $countones(tb.u_dut.usable);
+    return (int'(tb.u_dut.cfg.n_cfg) < usable_count) ? int'(tb.u_dut.cfg.n_cfg) : usable_count;
+  endfunction
 
   always @(posedge i_clk) begin
     int n;
@@ -214,6 +221,12 @@ module mrm_tests_hint
           c - cfg_change_cycle > COUNT_SETTLE) begin
         if (d > 0) begin
           if (d > max_add_jump) max_add_jump = d;
+        end else if (count_prev_r > count_limit()) begin
+          // Above the configured maximum the count falls to it at once
+          limit_falls++;
+          check(n >= count_limit() && (n == count_limit() || tb.u_dut.hold[n-1] ||
+                                       tb.u_dut.prearm[n-1]), $sformatf(
+                "count fell from %0d to %0d, limit %0d", count_prev_r, n, count_limit()));
         end else begin
           shed_steps++;
           if (c - count_change_cycle < shed_gap_min) shed_gap_min = int'(c - count_change_cycle);
@@ -902,8 +915,8 @@ module mrm_tests_hint
         "figure: %s count decisions: %0d adds, %0d sheds, %0d holds checked (%0d by hysteresis, %0d by dwell, %0d by fast path)",
         name, adds_checked, sheds_checked, holds_checked, hyst_holds, dwell_holds, fast_holds);
     $display(
-        "figure: %s count changes: largest add %0d phases, %0d sheds, closest sheds %0d ticks apart (DWELL %0d)",
-        name, max_add_jump, shed_steps, shed_gap_min, dwell);
+        "figure: %s count changes: largest add %0d phases, %0d sheds, %0d falls to the limit, closest sheds %0d ticks apart (DWELL %0d)",
+        name, max_add_jump, shed_steps, limit_falls, shed_gap_min, dwell);
     $display(
         "figure: %s %0d switching-count changes, %0d bank changes matched (pulse %0d..%0d cycles from the change), %0d wraps with slots checked, %0d pre-activation floors",
         name, count_changes, bank_changes_checked, bank_offset_min, bank_offset_max, slots_checked,
