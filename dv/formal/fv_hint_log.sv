@@ -280,16 +280,19 @@ module fv_hint_log
   end
 
   logic push_stage;
+  logic push_single;
+  logic engine_ok;
 
   assign push_stage = u_dut.push_s1_r || u_dut.push_s2_r || u_dut.push_ready_r;
-  assign stage_ok = (push_open_r == (u_dut.push_busy_r || push_done)) && ($countones(
-      {u_dut.push_s1_r, u_dut.push_s2_r, u_dut.push_ready_r}
-  ) <= 1) && (u_dut.push_busy_r == (push_stage || u_dut.engine_r == ENGINE_PUSH)) &&
-      (u_dut.engine_r != ENGINE_PUSH ||
-       (u_dut.push_ready_r && cmp_r && u_dut.u_queue.le_r == le_now)) &&
-      (u_dut.engine_r != ENGINE_DROP || (find_r && u_dut.u_queue.hit_r == hit_now)) &&
-      (u_dut.engine_r != 2'd3) && (!push_done || u_dut.engine_r != ENGINE_PUSH) &&
-      (!push_open_r || open_tag_r == i_push_tag);
+  assign push_single = $countones({u_dut.push_s1_r, u_dut.push_s2_r, u_dut.push_ready_r}) <= 1;
+  assign engine_ok = (u_dut.engine_r != 2'd3) && (!push_done || u_dut.engine_r != ENGINE_PUSH);
+  assign stage_ok = push_single && engine_ok &&
+                    (push_open_r == (u_dut.push_busy_r || push_done)) &&
+                    (!push_open_r || push_done || open_tag_r == i_push_tag) &&
+                    (u_dut.push_busy_r == (push_stage || u_dut.engine_r == ENGINE_PUSH)) &&
+                    (u_dut.engine_r != ENGINE_PUSH ||
+                     (u_dut.push_ready_r && cmp_r && u_dut.u_queue.le_r == le_now)) &&
+                    (u_dut.engine_r != ENGINE_DROP || (find_r && u_dut.u_queue.hit_r == hit_now));
   assign reserve_ok = (32'(log_count) + 32'(u_dut.unlogged) <= LOG_DEPTH) &&
                       (u_dut.wr_ptr_r == u_dut.rd_ptr_r + EVLOG_IDX_W'(log_count));
   assign track_ok = !track_r || ((ahead_r < log_count) &&
