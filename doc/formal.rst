@@ -10,8 +10,8 @@ Marmolada-VRM Formal Proofs
 1 Proofs
 ========
 
-Five units are proved with SymbiYosys on the properties that simulation
-reaches least reliably. Each proof has a wrapper that instantiates the unit,
+Six units, and the phase drive path through three of them, are proved with
+SymbiYosys on the properties that simulation reaches least reliably. Each proof has a wrapper that instantiates the unit,
 constrains its inputs with assumptions and holds every property twice. The
 proof reads a single clocked expression per property, and the simulator checks
 the same property written as concurrent SVA in a random-stimulus testbench
@@ -21,24 +21,31 @@ left out of the proofs and stay in the simulations.
 Every proof is complete, so none of them is bounded. The proofs, their sizes
 and the run times measured on 8 cores are listed below. The times were taken
 while other jobs shared the machine. The default run starts all proofs in
-parallel and took 1 minute 43 seconds.
+parallel and took 2 minutes 21 seconds.
 
-==============  ==================  ====================================  ================  ========
-Proof           Unit                Size                                  Method            Time (s)
-==============  ==================  ====================================  ================  ========
-div_srt4_w6     ``mrm_div_srt4``    DVD_W = DVS_W = Q_W = 6               k-induction, 12   12
-div_srt4_w8_q5  ``mrm_div_srt4``    DVD_W = 8, DVS_W = 4, Q_W = 5         k-induction, 11   12
-div_srt4_w7_d3  ``mrm_div_srt4``    DVD_W = 7, DVS_W = 3, Q_W = 4         k-induction, 11   12
-axil_slave      ``mrm_axil_slave``  Block size, free stub delay           PDR               4
-dpwm_chan       ``mrm_dpwm_chan``   Block size, MIN_ON and MIN_OFF free   k-induction, 3    3
-hint_queue_t16  ``mrm_hint_queue``  16 entries, 16-bit time base          k-induction, 2    101
-hint_queue_t48  ``mrm_hint_queue``  16 entries, 48-bit time base          k-induction, 2    1027
-hint_sched      ``mrm_hint_sched``  Block size                            k-induction, 4    25
-==============  ==================  ====================================  ================  ========
+===============  ======================  ====================================  ================  ========
+Proof            Unit                    Size                                  Method            Time (s)
+===============  ======================  ====================================  ================  ========
+div_srt4_w6      ``mrm_div_srt4``        DVD_W = DVS_W = Q_W = 6               k-induction, 12   12
+div_srt4_w8_q5   ``mrm_div_srt4``        DVD_W = 8, DVS_W = 4, Q_W = 5         k-induction, 11   12
+div_srt4_w7_d3   ``mrm_div_srt4``        DVD_W = 7, DVS_W = 3, Q_W = 4         k-induction, 11   12
+axil_slave       ``mrm_axil_slave``      Block size, free stub delay           PDR               4
+dpwm_chan        ``mrm_dpwm_chan``       Block size, MIN_ON and MIN_OFF free   k-induction, 3    3
+hint_queue_t16   ``mrm_hint_queue``      16 entries, 16-bit time base          k-induction, 2    101
+hint_queue_t48   ``mrm_hint_queue``      16 entries, 48-bit time base          k-induction, 2    1027
+hint_sched       ``mrm_hint_sched``      Block size                            k-induction, 4    25
+hint_log_small   ``mrm_hint_sched``      4 entries, 4 events, 16-bit time      k-induction, 4    10
+hint_log_block   ``mrm_hint_sched``      Block size                            k-induction, 4    137
+phase_drive      ``mrm_phase_ctrl``,     Block size, eight phases              k-induction, 2    7
+                 ``mrm_protect``,
+                 ``mrm_dpwm_chan``
+protect_cause    ``mrm_protect``         Block size, 40 phase and 4 rail       k-induction, 2    5
+                                         causes
+===============  ======================  ====================================  ================  ========
 
 The number after k-induction is the induction depth. The three divider proofs
-share their time. The 48-bit table proof is left out of the default run for
-its length and runs with ``FORMAL_ALL=1``.
+share their time, and so do the two event log proofs. The 48-bit table proof
+is left out of the default run for its length and runs with ``FORMAL_ALL=1``.
 
 2 Divider
 =========
@@ -167,7 +174,119 @@ a_helper            The push stages match the open push, and the compare and the
                     come one cycle ahead of their insert and drop
 ==================  ====================================================================
 
-6 Running
+5.3 Event Log
+-------------
+
+The event log proof joins the scheduler with its table and shows the reserve
+rule of the Block Specification, section 10.3, from the outside. It watches
+one tag chosen freely for the run and follows one logged event, also chosen
+freely, from the log input to its pop. The register file is constrained as in
+section 5.2, and every pushed time lies less than half the time base after a
+base chosen freely for the run, as argued in section 5.1. The time base, the
+leads, the rank states, the pops and the configuration are free, so hints
+fire, act, are cancelled, flushed and retired in any order, and the log fills
+up to its reserve.
+
+A stored hint owes its outcome from the answer of its push (OK) until an
+ACTED, ACTED_LATE, CANCELLED or RELEASED event of its tag is logged. A
+RELEASED event is therefore the outcome of a hint that still owes one, and an
+extra event after it. The properties are listed below.
+
+==================  ====================================================================
+Property            Shows
+==================  ====================================================================
+a_once              ACTED, ACTED_LATE and CANCELLED come only for a hint that owes its
+                    outcome, and such a hint logs no EXPIRED or CANCEL_MISS, so no
+                    outcome is logged twice
+a_kept              The outcome of a hint that owes it is written into the log and never
+                    dropped
+a_drop              Only RELEASED and CANCEL_MISS events are dropped
+a_drop_count        HINT_DROPS counts every dropped event, saturates at 65535, and
+                    restarts from the drop of its own cycle when it is cleared
+a_owed              While a hint owes its outcome the table holds exactly one entry of its
+                    tag without a logged outcome, and none otherwise, so no hint leaves
+                    the table without its outcome
+a_fifo              The log never holds more events than its depth, and the followed
+                    event reaches the head unchanged once the events ahead of it are
+                    popped
+a_helper            The table is packed, sorted and within the window with unique tags and
+                    a true count, the compare and find results and the push stages match
+                    the open operation, the logged events plus the hints without a
+                    logged outcome never exceed the log depth, and the followed event
+                    sits in its slot
+==================  ====================================================================
+
+The small proof takes its package with HINT_DEPTH and EVLOG_DEPTH set to 4,
+TIME_W to 16, WAKE_LAT_W to 7 and HINT_FAR_BIT to 14, and changes nothing
+else. A log of four events fills within a few pushes, which is where a lost or
+repeated outcome would show. The block proof uses the package as it is.
+
+6 Phase Drive
+=============
+
+The phase drive proof joins the synchronizer of ready and fault, the phase
+controller, protection and one DPWM channel per phase, connected as in the
+top level. The master counter, slots and on-counts of the DPWM, the ranks, the
+load estimate, the loop state, the sense samples, the cause clears and the
+whole configuration are free in every cycle. A drive condition is taken from
+the cycle before the output, because the output comes from a flop. The
+properties are listed below.
+
+==================  ====================================================================
+Property            Shows
+==================  ====================================================================
+a_tri_ready         A phase output is HIGH or LOW only when the synchronized ready of that
+                    phase was high in the cycle before
+a_tri_drive         A phase output is HIGH or LOW only when, in the cycle before, the
+                    phase was enabled and ready with no phase cause latched, and the rail
+                    ran or OV was latched
+a_rail_run          The rail runs exactly while RAIL_EN is set, no rail cause is latched,
+                    the Vin undervoltage flag is low and the usable set is not empty
+==================  ====================================================================
+
+While OV is latched the rail does not run, but the overvoltage hold keeps an
+enabled and ready phase LOW, after MIN_ON if it is HIGH (Block Specification,
+sections 9.7 and 11.3). a_tri_drive therefore accepts a latched OV in place
+of a running rail. The simulation counts the cycles driven under the hold to
+show that the case is reached.
+
+7 Protection Causes
+===================
+
+The protection proof drives every input of the unit freely, including the
+write-one-to-clear strobes of every cause, and checks the 40 phase causes and
+the 4 rail causes at once. The wrapper derives the event of each cause as the
+Block Specification, section 11.2, defines it. The events are listed below.
+
+=================  ====================================================================
+Cause              Event in the wrapper
+=================  ====================================================================
+OVERCURRENT        Its own count of truncated periods reaching OC_COUNT (section 11.1)
+STAGE_FAULT        Synchronized fault line high on a populated phase
+READY_LOST         Report input
+WAKE_TIMEOUT       Report input
+READY_STUCK        Report input
+OV, UV             The run compare of the unit
+VIN_UV             Its own Vin undervoltage flag from VINUV_TH and VINUV_HYST
+NO_PHASE           No populated phase free of latched causes
+=================  ====================================================================
+
+A rail event counts only while RAIL_EN is set. The properties, each over every
+cause, are listed below.
+
+==================  ====================================================================
+Property            Shows
+==================  ====================================================================
+a_hold              A set cause stays set in every cycle without a clear of it
+a_keep              A cause whose event comes in the cycle of its clear is set after it
+a_latch             A cause is set in the cycle after each of its events
+a_clear             A cause is set only by its event or by being set and not cleared, so a
+                    clear without an event clears it
+a_helper            The overcurrent counts, the Vin flag and the usable set match the ones
+                    kept by the wrapper
+==================  ====================================================================
+
+8 Running
 =========
 
 ``dv/formal/run.sh`` runs every proof file in parallel and prints one line per
@@ -175,11 +294,14 @@ proof and ``N passed, N failed`` last. A proof passes only with a PASS status
 and at least one assertion in its model, so a proof that fails, errors, is
 undecided or exceeds its time limit (600 seconds by default) is counted as
 failed. The simulation tops are ``sim_div_srt4``, ``sim_axil_slave``,
-``sim_dpwm_chan``, ``sim_hint_queue`` and ``sim_hint_sched``. Each prints the
-attempts and failures of every property and ends with ``N passed, N failed``.
-A property with no attempt fails.
+``sim_dpwm_chan``, ``sim_hint_queue``, ``sim_hint_sched``, ``sim_hint_log``,
+``sim_phase_drive`` and ``sim_protect_cause``. Each prints the attempts and
+failures of every property and ends with ``N passed, N failed``. A property
+with no attempt fails, and ``sim_protect_cause`` also fails when a cause never
+meets its clear in the cycle of an event. The event log and drive tops run at
+block size.
 
-7 Limits
+9 Limits
 ========
 
 The table proof at 48 bits takes 17 minutes, so the default run proves the
@@ -189,4 +311,13 @@ argued in section 5.1 from the specification and is not proved, and the
 scheduler proof covers the order of the table operations but not their
 times. The divider is proved at small sizes only, and the block size is
 checked in simulation. The DPWM proof covers one phase, not the master
-counter and slot offsets of ``mrm_dpwm``.
+counter and slot offsets of ``mrm_dpwm``, and the phase drive proof leaves
+them free as well.
+
+The event log proof shows that no outcome is lost, dropped or logged twice,
+but not that it comes at T, because a hint may wait in the table for any
+time. The protection proof takes the OV and UV runs from the sample counters
+of the unit and checks how they latch, not the sample rules of section 11.2,
+which follow the loop states. The wrappers of the phase drive and protection
+proofs connect every port of ``mrm_protect`` by name and must take the ports
+that the unit gains.

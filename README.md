@@ -74,7 +74,7 @@ distribution packages it needs and calls `make lint`, `make elab`,
 | `make test-verilator` | The same list in Verilator |
 | `make elab` | Elaboration check by the synthesis tool: no latch, loop, undriven or multiply driven net |
 | `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.txt`, each against its test, with the equivalence proofs of survivors |
-| `make formal` | SymbiYosys proofs of the divider, bus slave, DPWM phase, hint table and scheduler at small sizes (Formal Proofs, `doc/formal.rst`) |
+| `make formal` | SymbiYosys proofs of the divider, bus slave, DPWM phase, hint table, scheduler, event log, phase drive path and protection causes, at small sizes or block size (Formal Proofs, `doc/formal.rst`) |
 | `make synth` | Synthesis and timing of the whole block at the ASAP7 slow corner, 360 MHz |
 
 The simulator, synthesis, layout and equivalence tools are named only in
