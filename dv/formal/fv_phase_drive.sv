@@ -188,13 +188,17 @@ module fv_phase_drive
   // ---------------------------------------------------------------------------
   // The rail runs and a phase may drive as protection defines it. While OV
   // is latched the overvoltage hold keeps an enabled and ready phase LOW, or
-  // HIGH until MIN_ON, although the rail has stopped.
+  // HIGH until MIN_ON, although the rail has stopped. A new pulse needs the
+  // rail to run.
   logic           run_spec;
   logic [NPH-1:0] phase_ok;
   logic [NPH-1:0] allowed;
   logic [NPH-1:0] driven;
+  logic [NPH-1:0] high;
   logic [NPH-1:0] ready_r;
   logic [NPH-1:0] allowed_r;
+  logic [NPH-1:0] running_r;
+  logic [NPH-1:0] high_r;
 
   assign run_spec = i_cfg.rail_en && (rail_cause == '0) && !vin_uv && (usable != '0);
 
@@ -202,6 +206,7 @@ module fv_phase_drive
     for (int p = 0; p < NPH; p++) begin
       phase_ok[p] = ready_sync[p] && phase_en[p] && (phase_cause[p] == '0);
       driven[p]   = (pwm[p] != PWM_TRI);
+      high[p]     = (pwm[p] == PWM_HIGH);
     end
   end
 
@@ -210,14 +215,18 @@ module fv_phase_drive
   always_ff @(posedge i_clk) begin
     ready_r   <= i_rst_n ? ready_sync : '0;
     allowed_r <= i_rst_n ? allowed : '0;
+    running_r <= i_rst_n ? phase_ok & {NPH{run_spec}} : '0;
+    high_r    <= high;
   end
 
   logic ready_ok;
   logic drive_ok_spec;
+  logic rise_ok;
   logic run_ok;
 
   assign ready_ok      = (driven & ~ready_r) == '0;
   assign drive_ok_spec = (driven & ~allowed_r) == '0;
+  assign rise_ok       = (high & ~high_r & ~running_r) == '0;
   assign run_ok        = (rail_run == run_spec);
 
 `ifdef FORMAL
@@ -237,6 +246,8 @@ module fv_phase_drive
   assert property (@(posedge i_clk) init_r || ready_ok);
   a_tri_drive :
   assert property (@(posedge i_clk) init_r || drive_ok_spec);
+  a_rise :
+  assert property (@(posedge i_clk) init_r || rise_ok);
   a_rail_run :
   assert property (@(posedge i_clk) init_r || run_ok);
 `else
@@ -244,8 +255,8 @@ module fv_phase_drive
   endclocking
   default disable iff (!i_rst_n);
 
-  int unsigned fails      [3];
-  int unsigned hits       [3];
+  int unsigned fails      [4];
+  int unsigned hits       [4];
   int unsigned held;
   logic        rail_run_r;
 
@@ -256,18 +267,26 @@ module fv_phase_drive
     a_tri_drive :
     assert property (pwm[p] != PWM_TRI |-> $past(i_rst_n && allowed[p]))
     else fails[1]++;
+    a_rise :
+    assert property (pwm[p] == PWM_HIGH && $past(
+        pwm[p]
+    ) != PWM_HIGH |-> $past(
+        i_rst_n && phase_ok[p] && run_spec
+    ))
+    else fails[2]++;
   end
 
   a_rail_run :
   assert property (rail_run == run_spec)
-  else fails[2]++;
+  else fails[3]++;
 
   // Attempts of each property, and the cycles driven under the OV hold
   always @(posedge i_clk) begin
     rail_run_r <= rail_run;
     hits[0] += 32'($countones(driven));
     hits[1] += 32'($countones(driven));
-    hits[2] += 32'(rail_run);
+    hits[2] += 32'($countones(high & ~high_r));
+    hits[3] += 32'(rail_run);
     held += 32'($countones(driven & ~{NPH{rail_run_r}}));
   end
 `endif

@@ -7,8 +7,8 @@ module sim_phase_drive;
   import mrm_reg_pkg::*;
 
   localparam int CYCLES = 300_000;
-  localparam int NPROP = 3;
-  localparam string PROP_NAME[NPROP] = '{"a_tri_ready", "a_tri_drive", "a_rail_run"};
+  localparam int NPROP = 4;
+  localparam string PROP_NAME[NPROP] = '{"a_tri_ready", "a_tri_drive", "a_rise", "a_rail_run"};
 
   logic                                      clk;
   logic                                      rst_n;
@@ -220,7 +220,13 @@ module sim_phase_drive;
 
     passed = 0;
     failed = 0;
-    $display("driven phase cycles under the OV hold: %0d", u_fv.held);
+    // The OV hold must have been reached
+    if (u_fv.held == 0) begin
+      failed++;
+      $display("FAIL no phase was driven under the OV hold");
+    end else begin
+      $display("driven phase cycles under the OV hold: %0d", u_fv.held);
+    end
     for (int k = 0; k < NPROP; k++) begin
       if (u_fv.fails[k] == 0 && u_fv.hits[k] != 0) begin
         passed++;
