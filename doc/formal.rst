@@ -240,6 +240,8 @@ a_tri_ready         A phase output is HIGH or LOW only when the synchronized rea
 a_tri_drive         A phase output is HIGH or LOW only when, in the cycle before, the
                     phase was enabled and ready with no phase cause latched, and the rail
                     ran or OV was latched
+a_rise              A phase goes HIGH from LOW or TRI only when, in the cycle before, it
+                    was enabled and ready with no phase cause latched and the rail ran
 a_rail_run          The rail runs exactly while RAIL_EN is set, no rail cause is latched,
                     the Vin undervoltage flag is low and the usable set is not empty
 ==================  ====================================================================
@@ -247,8 +249,8 @@ a_rail_run          The rail runs exactly while RAIL_EN is set, no rail cause is
 While OV is latched the rail does not run, but the overvoltage hold keeps an
 enabled and ready phase LOW, after MIN_ON if it is HIGH (Block Specification,
 sections 9.7 and 11.3). a_tri_drive therefore accepts a latched OV in place
-of a running rail. The simulation counts the cycles driven under the hold to
-show that the case is reached.
+of a running rail, and a_rise shows that the hold never starts a pulse. The
+simulation fails unless some phase is driven under the hold.
 
 7 Protection Causes
 ===================
