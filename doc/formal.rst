@@ -11,9 +11,9 @@ Marmolada-VRM Formal Proofs
 ========
 
 Six units, and the phase drive path through three of them, are proved with
-SymbiYosys on the properties that simulation reaches least reliably. Each proof has a wrapper that instantiates the unit,
-constrains its inputs with assumptions and holds every property twice. The
-proof reads a single clocked expression per property, and the simulator checks
+SymbiYosys on the properties that simulation reaches least reliably. Each
+proof has a wrapper that instantiates the unit, constrains its inputs with
+assumptions and holds every property twice. The proof reads a single clocked expression per property, and the simulator checks
 the same property written as concurrent SVA in a random-stimulus testbench
 built on the same wrapper. The unit assertions inside ``ifndef SYNTHESIS`` are
 left out of the proofs and stay in the simulations.
@@ -44,8 +44,9 @@ protect_cause    ``mrm_protect``         Block size, 40 phase and 4 rail       k
 ===============  ======================  ====================================  ================  ========
 
 The number after k-induction is the induction depth. The three divider proofs
-share their time, and so do the two event log proofs. The 48-bit table proof
-is left out of the default run for its length and runs with ``FORMAL_ALL=1``.
+share their time, and the two event log proofs run side by side. The 48-bit
+table proof is left out of the default run for its length and runs with
+``FORMAL_ALL=1``.
 
 2 Divider
 =========
@@ -189,8 +190,8 @@ up to its reserve.
 
 A stored hint owes its outcome from the answer of its push (OK) until an
 ACTED, ACTED_LATE, CANCELLED or RELEASED event of its tag is logged. A
-RELEASED event is therefore the outcome of a hint that still owes one, and an
-extra event after it. The properties are listed below.
+RELEASED event is the outcome of a hint that still owes one, and an extra
+event otherwise. The properties are listed below.
 
 ==================  ====================================================================
 Property            Shows
