@@ -149,7 +149,8 @@ Offset    Name               Access  Reset       Fields
 0x010     MIN_TIME           RW      0x0000120B  [7:0] MIN_ON, [15:8] MIN_OFF, in counts
 0x014     DUTY_LIM           RW      0x40000000  [15:0] DUTY_MIN, [31:16] DUTY_MAX, Q0.16
 0x018     VREF               RW      9600        [15:0] reference, 78.125 uV
-0x01C     SS_STEP            RW      64          [15:0] ramp step per update, Q0.16
+0x01C     SS_STEP            RW      0x00400040  [15:0] ramp step per update, Q0.16,
+                                                 [31:16] SS_TIMEOUT, in 256 updates
 0x020     RLL                RW      0           [15:0] load line, 2^-10 mOhm
 0x024     BANK_MAP           RW      0           [2n-1:2n-2] bank for n switching phases
 0x028     COEF_COMMIT        CMD     0           Write [1:0] bank to commit. Read [8] PENDING
@@ -205,10 +206,11 @@ Offset    Name               Access  Reset       Fields
                                                  [5] RAMP_CLOSED (soft start on its closed
                                                  ramp), [11:8] switching count, [15:12] target count,
                                                  [23:16] usable mask, [31:24] switching mask
-0x104     RAIL_CAUSE         W1C     0           [0] OV, [1] UV, [2] VIN_UV, [3] NO_PHASE
-0x10C     IRQ_EN             RW      0           [3:0] rail causes, [12:8] phase causes (any
+0x104     RAIL_CAUSE         W1C     0           [0] OV, [1] UV, [2] VIN_UV, [3] NO_PHASE,
+                                                 [4] SS_TIMEOUT
+0x10C     IRQ_EN             RW      0           [4:0] rail causes, [12:8] phase causes (any
                                                  phase), [16] HINT_EVENT, [17] HINT_ERROR
-0x110     IRQ_STATUS         RO      0           [3:0] rail causes, [15:8] phases with a cause,
+0x110     IRQ_STATUS         RO      0           [4:0] rail causes, [15:8] phases with a cause,
                                                  [16] log not empty, [17] hint sticky error
 0x114     DROP_COUNT         RW      0           [15:0] dropped error samples; any write clears
 0x118     TIME_LO            RW      0           Read: low word, captures the high word.

@@ -187,8 +187,9 @@ dropped and counts in DROP_COUNT, which saturates at 65535. Samples are
 accepted in every loop state.
 
 An update takes the droop, FF, reciprocal RV, truncation flag, loop state and
-every configuration value it uses (VREF, SS_STEP, SKIP_EN, DUTY_MIN, DUTY_MAX
-and the fast-path settings) in the cycle in which its sample is accepted. An
+every configuration value it uses (VREF, SS_STEP, SS_TIMEOUT, SKIP_EN,
+DUTY_MIN, DUTY_MAX, PERIOD, MIN_ON and the fast-path settings) in the cycle in
+which its sample is accepted. An
 FF or RV strobed in cycle t is used by samples accepted in cycle t + 1 or
 later. The droop of a total-current update strobed in cycle t is used by
 samples accepted in cycle t + 4 or later, and an earlier sample uses the droop
@@ -242,9 +243,12 @@ integrator freezes in any of these cases:
 * the truncation flag T[n] of this update is set and inc is positive.
 
 An update is high when its Draw exceeds DUTY_MAX or its u is at the positive
-limit 2^23 - 1, and low when its Draw is below DUTY_MIN or its onepu is zero or
-less (section 5.4). The flags of update n stand through any preset or
-re-initialization at its end, and OFF clears them.
+limit 2^23 - 1. It is low when its Draw is below DUTY_MIN, when its onepu is
+zero or less (section 5.4), or when skip mode is on (section 9.3) and
+``Draw * PERIOD < MIN_ON << 16``, so that every pulse would be skipped and a
+lower u would have no effect. The flags of update n stand through any
+re-initialization at its end, the hand-over preset clears them, and OFF clears
+them.
 
 Protection keeps, for every phase p, a truncation run flag. A cycle in which
 ``i_truncated[p]`` is high sets it. A period start of p (``i_period_start[p]``)
@@ -310,7 +314,9 @@ new values of I, P, the histories and the target appear in the cycle of
 ``o_duty_valid``. An update is interrupted when the loop is OFF in any cycle from the one after
 its accept cycle up to the one before its ``o_duty_valid``. It gives D = 0 and
 writes nothing back, and OFF clears the state once no update is in flight,
-also when the loop has already moved on to WAIT.
+also when the loop has already moved on to WAIT. When the loop turns OFF in
+the cycle of ``o_duty_valid`` itself, the update keeps its D, OFF wins over the
+state it writes, and the state is cleared.
 
 In WAIT every update gives D = 0. In SS_OPEN each update adds SS_STEP to the
 ramp r, limited to 65536, and gives
@@ -319,7 +325,9 @@ ramp r, limited to 65536, and gives
 
 An SS_OPEN update is the hand-over update when RV is valid and its raw error
 sample is inside the window ADC's range (above -512 and below 511), or when r
-has reached 65536 and the raw sample is below zero. It gives its ramp duty,
+has reached 65536 and the raw sample is below zero. The first open-ramp update
+can be the hand-over update (an output pre-biased inside the window), and the
+loop then goes from WAIT to SS_CLOSED in the cycle of its ``o_duty_valid``. It gives its ramp duty,
 and then the loop is preset. Below Vref the first closed update continues the
 duty being applied, or gives Vout / Vin where the ramp has built less than the
 measured output needs (a pre-biased output). At or above Vref the output needs
@@ -335,7 +343,7 @@ no duty, so the applied duty is continued.
 
 ``tstep = max((10 * VREF * SS_STEP + 2^15) >> 16, 1)``
 
-The clamp flags are cleared. tstep is u20, taken in the hand-over update and
+The high and low flags are cleared. tstep is u20, taken in the hand-over update and
 held until the loop is done. 10 x VREF is Vref in filtered-error LSB, so
 tstep is the ramp step SS_STEP expressed in e units, and the target moves at
 the rate of the open ramp.
@@ -346,15 +354,15 @@ sections 5.2 to 5.4 with it. The output lags the target by
 target lies below the setpoint). The target holds when T[n] is set or when
 lag exceeds 2 x tstep, and otherwise moves by tstep towards zero without
 passing it. A target that is already zero stays zero. The update is the last
-closed-ramp update when its tgt is zero and |e[n]| is at most 2 x tstep.
+closed-ramp update when its tgt is zero and |e[n]| is at most
+max(2 x tstep, 64), the larger of two ramp steps and one raw ADC code.
 
 The hold keeps the target within reach of an output whose current is limited,
 and lets a pre-biased output above the setpoint come down at the rate of its
 load. An output that falls faster than the ramp is caught by the loop,
 which builds current so that the output follows the target down.
 
-During WAIT, SS_OPEN and SS_CLOSED the DPWM uses diode emulation whatever
-SKIP_EN says. ``o_ss_skip`` is set at each SS_OPEN update whose raw error
+Outside CLOSED the DPWM uses diode emulation whatever SKIP_EN says. ``o_ss_skip`` is set at each SS_OPEN update whose raw error
 sample is zero or more (Vout at or above Vref), and every other update clears
 it. While it is set the DPWM skips every pulse. This keeps a pre-charged
 output from being sunk through the low-side switches, and keeps a lightly
@@ -378,7 +386,17 @@ Every update reports its u[n] and I[n] (``o_u``, ``o_integ``, I shown as
 I >>> 12) as the law computes them, before any preset or re-initialization
 at its end. Updates in OFF, WAIT and SS_OPEN report zero for both.
 
-SS_STEP is u16, and zero acts as one, in the ramp and in tstep. SS_STEP sets the charge current of the
+SS_STEP is u16, and zero acts as one, in the ramp and in tstep.
+
+Soft start must end in time. The compensator counts the accepted samples from
+the cycle the loop leaves OFF. When the count reaches SS_TIMEOUT x 256 while
+the loop is not CLOSED, it raises ``o_ss_timeout`` for one cycle, and
+protection latches the rail cause SS_TIMEOUT (section 11.2). An SS_TIMEOUT of
+zero never times out. The reset value, 64, allows 16,384 updates (1.64 ms),
+which covers the ramp at the reset SS_STEP, the wake of the slowest stage and
+the discharge of a 0.9 V pre-bias by a light load. An output that another
+source holds above the target, or an output held in current limit through
+soft start, then stops the rail instead of holding it in soft start. SS_STEP sets the charge current of the
 output capacitance during soft start (about 29 A at the reset value with
 4 mF), which, with the load, must stay below the overcurrent limits of the
 phases that start. VREF and SS_STEP must not be written during soft start. A
@@ -748,7 +766,7 @@ The accumulator advances at every period start. The on-count is then limited.
 * If on < MIN_ON, the period is skipped in skip mode, and otherwise on = MIN_ON.
 * on is at most P - MIN_OFF.
 
-Skip mode is SKIP_EN, or the loop in WAIT, SS_OPEN or SS_CLOSED. A period is also skipped
+Skip mode is SKIP_EN, or the loop in any state but CLOSED. A period is also skipped
 when ``i_ss_skip`` is high, and when ``i_oc_hold`` of the phase is high at its
 start (section 9.5).
 
@@ -947,17 +965,18 @@ OV                 OV_COUNT consecutive error samples above the OV threshold    
 UV                 UV_COUNT consecutive error samples below UV_TH, loop CLOSED   Rail
 VIN_UV             Vin undervoltage flag high                                    Rail
 NO_PHASE           Usable set empty                                              Rail
+SS_TIMEOUT         Soft start not done in time (``i_ss_timeout``, section 5.5)   Rail
 =================  ============================================================  ===========
 
 Every cause latches in the cycle after its event. A run of OV or UV samples
 that has reached its count latches as soon as RAIL_EN is set, and a sample
-outside CLOSED restarts the UV run. A sample in OFF or WAIT restarts the OV
-run, because the converter does not switch there and an output pre-biased
-above the threshold is not its fault. The OV threshold is OV_TH in CLOSED. In
-SS_OPEN and SS_CLOSED it is ``max(OV_TH, e0 + 20)``, where e0 is the raw
-error of the latest sample that protection has seen in the cycle the loop
-enters SS_OPEN (the pre-bias level), so that soft start may hold a pre-biased
-output but not raise it by more than 10 mV. ``o_rail_trip`` pulses when a rail cause
+outside CLOSED restarts the UV run. A sample in OFF restarts the OV run. The
+OV threshold is OV_TH in CLOSED. In WAIT, SS_OPEN and SS_CLOSED it is
+``min(max(OV_TH, e0 + 20), 510)``, where e0 is the raw error of the first
+sample that protection sees after the loop leaves OFF (the pre-bias level),
+and that first sample is compared against it too. Soft start may therefore
+hold a pre-biased output but not raise it by more than 10 mV, and a clipped
+sample (511) always counts. ``o_rail_trip`` pulses when a rail cause
 goes from clear to set.
 
 The Vin undervoltage flag (``o_vin_uv``) is high from reset, rises at a

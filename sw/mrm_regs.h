@@ -130,7 +130,7 @@
 #define MRM_MIN_TIME_RESET              0x0000120Bu
 #define MRM_DUTY_LIM_RESET              0x40000000u
 #define MRM_VREF_RESET                  9600u
-#define MRM_SS_STEP_RESET               64u
+#define MRM_SS_STEP_RESET               0x00400040u
 #define MRM_FP_ENTRY_RESET              0x0000FFFFu
 #define MRM_FP_EXIT_RESET               0x00000000u
 #define MRM_FP_SLOPE_RESET              0x0000FFFFu
@@ -246,6 +246,10 @@
 #define MRM_CAL_OFFSET_SHIFT            16u
 #define MRM_CAL_OFFSET_MASK             0x0FFF0000u
 #define MRM_OC_LIMIT_MASK               0x00000FFFu
+#define MRM_SS_STEP_STEP_SHIFT          0u
+#define MRM_SS_STEP_STEP_MASK           0x0000FFFFu
+#define MRM_SS_STEP_TIMEOUT_SHIFT       16u
+#define MRM_SS_STEP_TIMEOUT_MASK        0xFFFF0000u
 
 // -----------------------------------------------------------------------------
 // Status and cause fields
@@ -280,7 +284,8 @@
 #define MRM_RAIL_CAUSE_UV               0x00000002u
 #define MRM_RAIL_CAUSE_VIN_UV           0x00000004u
 #define MRM_RAIL_CAUSE_NO_PHASE         0x00000008u
-#define MRM_RAIL_CAUSE_MASK             0x0000000Fu
+#define MRM_RAIL_CAUSE_SS_TIMEOUT       0x00000010u
+#define MRM_RAIL_CAUSE_MASK             0x0000001Fu
 
 // Phase causes
 #define MRM_PHASE_CAUSE_OVERCURRENT     0x00000001u
@@ -292,7 +297,7 @@
 
 // IRQ_EN and IRQ_STATUS
 #define MRM_IRQ_RAIL_SHIFT              0u
-#define MRM_IRQ_RAIL_MASK               0x0000000Fu
+#define MRM_IRQ_RAIL_MASK               0x0000001Fu
 #define MRM_IRQ_PHASE_SHIFT             8u
 #define MRM_IRQ_EN_PHASE_MASK           0x00001F00u
 #define MRM_IRQ_STATUS_PHASE_MASK       0x0000FF00u
