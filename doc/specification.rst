@@ -579,7 +579,7 @@ been accepted since the last time it went stale.
 The usable set is the populated mask less every phase with a latched fault
 (``i_usable``). Rank r is the r-th usable phase by index, counting from zero.
 The switching count target N is held between N_MIN and the smaller of N_CFG
-and the usable count. In fixed mode N equals that upper limit. In automatic
+and the usable count, and the upper limit wins when N_MIN is above it. In fixed mode N equals that upper limit. In automatic
 mode the estimate sets it (section 8.5). A rank that a hint pre-activates
 (``i_prearm``) is wanted, so N is at least one more than the highest such
 rank, within the usable count. A rank that a hint holds (``i_hold``) is never

@@ -94,8 +94,9 @@ module mrm_tests_hint
     int limit;
     limit = int'(tb.u_dut.cfg.n_cfg);
     if (usable_count() < limit) limit = usable_count();
-    if (count > limit) count = limit;
+    // The usable count bounds N_MIN as well
     if (count < int'(tb.u_dut.cfg.n_min)) count = int'(tb.u_dut.cfg.n_min);
+    if (count > limit) count = limit;
     return count;
   endfunction
 
