@@ -255,8 +255,13 @@ Protection keeps, for every phase p, a truncation run flag. A cycle in which
 clears it when ``i_truncated[p]`` was high in no cycle from the previous
 period start of p up to and including this one. It is cleared in every cycle
 in which p is not in the switching set, and this clear wins over a set. Each rule takes effect in the
-next cycle. T[n] is set when, in the cycle in which sample n is accepted, the
-run flag of some phase is set or ``i_truncated`` of some phase is high.
+next cycle. A phase is limited in a cycle when its run flag is set or its
+``i_truncated`` is high. T[n] is set when, in the cycle in which sample n is
+accepted, at least one phase is ON at full weight (phase state ON,
+``i_phase_on``) and every such phase is limited. A phase that one low limit
+holds in overcurrent therefore does not stop the integrator while the other
+phases can still take the load, and a phase still ramping in does not release
+the freeze of an overload.
 Protection registers it in that cycle and presents it from the next
 (``o_trunc_flag``). A truncated pulse delivers less than the duty command, so
 the integrator would otherwise wind up through an overload and overshoot on
@@ -352,10 +357,12 @@ Each SS_CLOSED update first sets its target offset and then runs the law of
 sections 5.2 to 5.4 with it. The output lags the target by
 ``lag = s * (ed[n] - tgt[n-1])``, where s is the sign of tgt[n-1] (+1 when the
 target lies below the setpoint). The target holds when T[n] is set or when
-lag exceeds 2 x tstep, and otherwise moves by tstep towards zero without
-passing it. A target that is already zero stays zero. The update is the last
-closed-ramp update when its tgt is zero and |e[n]| is at most
-max(2 x tstep, 64), the larger of two ramp steps and one raw ADC code.
+lag exceeds the band ``B = max(16 x tstep, 1024)``, and otherwise moves by
+tstep towards zero without passing it. A target that is already zero stays
+zero. The update is the last closed-ramp update when its tgt is zero, T[n] is
+clear and |e[n]| is at most B. B is at least 8 mV, well inside the UV and OV
+thresholds, and wide enough that a bank with a slow integrator, which leaves a
+few millivolts of tracking error in diode emulation, still finishes the ramp.
 
 The hold keeps the target within reach of an output whose current is limited,
 and lets a pre-biased output above the setpoint come down at the rate of its
