@@ -32,6 +32,12 @@ test-verilator:
 	SIM_RUN=dv/vl_sim.sh BUILD_DIR=$(CURDIR)/$(BUILD)/test-vl dv/run_tests.sh dv/tests/cases/tests.txt '$(TESTS)'
 
 # ---------------------------------------------------------------------------
+# Coverage: line, branch and cover points of the test list in Verilator
+# ---------------------------------------------------------------------------
+coverage:
+	BUILD_DIR=$(CURDIR)/$(BUILD)/coverage dv/coverage/run.sh dv/tests/cases/tests.txt
+
+# ---------------------------------------------------------------------------
 # Mutants: deliberate one-line faults, each run against its test in a copy
 # ---------------------------------------------------------------------------
 mutants:

@@ -762,4 +762,25 @@ module tb_comp;
     $finish;
   end
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  localparam longint S24_MAX = (64'sd1 <<< 23) - 1;
+  localparam longint S24_MIN = -(64'sd1 <<< 23);
+
+  c_duty_clamp_high :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(u_dut.clamp_hi_r));
+  c_duty_clamp_low :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(u_dut.clamp_lo_r));
+  c_integ_freeze :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_dut.step_r == u_dut.STEP_I && u_dut.freeze && !u_dut.fast_after_r);
+  c_p_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_dut.step_r == u_dut.STEP_P && (u_dut.p_sum > S24_MAX || u_dut.p_sum < S24_MIN));
+  c_integ_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_dut.step_r == u_dut.STEP_I && !u_dut.freeze &&
+      (u_dut.integ_sum > S24_MAX || u_dut.integ_sum < S24_MIN));
+
 endmodule

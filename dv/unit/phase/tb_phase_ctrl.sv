@@ -881,6 +881,58 @@ module tb_phase_ctrl;
     check(n_target == 4'd5, "pre-activation above the usable count");
   endtask
 
+  // Overvoltage hold during a ramp keeps the enable until it ends
+  task automatic test_force_low_ramps();
+    restart(20);
+    rail_run = 1'b1;
+    wait_state(1, PH_ON, 300, "ramp hold setup");
+    loop_state = LOOP_CLOSED;
+    cfg.n_cfg  = 4'd3;
+    wait_state(2, PH_RAMP_IN, 300, "ramp in before the hold");
+    pulse_start(2);
+    force_low[2] = 1'b1;
+    rail_run     = 1'b0;
+    tick(10);
+    check(phase_en[2:0] == 3'b100, $sformatf("hold during ramp in: enables %b", phase_en[2:0]));
+    force_low[2] = 1'b0;
+    tick(2);
+    check(!phase_en[2] && state_of(2) == PH_OFF_WAIT, "enable kept after the hold in ramp in");
+
+    restart(20);
+    rail_run  = 1'b1;
+    cfg.n_cfg = 4'd3;
+    for (int p = 0; p < 3; p++) wait_state(p, PH_ON, 300, "ramp out hold setup");
+    loop_state = LOOP_CLOSED;
+    cfg.n_cfg  = 4'd2;
+    wait_state(2, PH_RAMP_OUT, 10, "ramp out before the hold");
+    pulse_start(2);
+    force_low[2] = 1'b1;
+    rail_run     = 1'b0;
+    tick(10);
+    check(phase_en[2:0] == 3'b100, $sformatf("hold during ramp out: enables %b", phase_en[2:0]));
+    force_low[2] = 1'b0;
+    tick(2);
+    check(!phase_en[2] && state_of(2) == PH_OFF_WAIT, "enable kept after the hold in ramp out");
+  endtask
+
+  // A wake longer than 2^20 ticks reads back the saturated latency
+  task automatic test_wake_saturation();
+    restart(20);
+    cfg.n_cfg        = 4'd1;
+    cfg.wake_timeout = timer_t'(1 << 21);
+    wake_delay[0]    = (1 << WAKE_LAT_W) + 100;
+    rail_run         = 1'b1;
+    wait_state(0, PH_ON, (1 << WAKE_LAT_W) + 400, "long wake");
+    check(wake_lat[0] == '1, $sformatf(
+          "wake latency %0d after a wake of %0d ticks, expected %0d",
+          wake_lat[0],
+          wake_delay[0],
+          (1 << WAKE_LAT_W) - 1
+          ));
+    check(timeout_total[0] == 0, "wake timeout reported before WAKE_TIMEOUT");
+    tick(2);
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -901,12 +953,33 @@ module tb_phase_ctrl;
     test_auto();
     test_ramp_faults();
     test_auto_limits();
+    test_force_low_ramps();
+    test_wake_saturation();
 
     check(bank_changes > 10, $sformatf("only %0d bank changes seen", bank_changes));
     check(monitor_errors == 0, $sformatf("%0d monitor errors", monitor_errors));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_phase_ctrl failed");
     $finish;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  logic [NPH-1:0][2:0] state_prev_r;
+
+  always_ff @(posedge clk) state_prev_r <= phase_state;
+
+  for (genvar p = 0; p < NPH; p++) begin : g_cover
+    c_ramp_in_to_out :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        state_prev_r[p] == PH_RAMP_IN && phase_state[p] == PH_RAMP_OUT);
+    c_hold_in_ramp :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        !rail_run && force_low[p] && phase_en[p] &&
+        (phase_state[p] == PH_RAMP_IN || phase_state[p] == PH_RAMP_OUT));
+    c_wake_saturated :
+    cover property (@(posedge clk) disable iff (!rst_n) phase_state[p] == PH_ON && wake_lat[p] == '1);
   end
 
 endmodule

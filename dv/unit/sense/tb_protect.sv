@@ -572,6 +572,46 @@ module tb_protect;
     clear_all();
   endtask
 
+  // Runs longer than 255 samples saturate their counts and still latch as
+  // soon as the rail is enabled
+  task automatic test_long_runs();
+    clear_all();
+    set_rail_en(1'b0);
+    vin_sample(30400);
+    tick();
+    cfg.ov_count = 8'd255;
+    repeat (300) begin
+      error_sample(201);
+      tick();
+    end
+    check(rail_cause == '0, "OV latched while the rail was disabled");
+    set_rail_en(1'b1);
+    tick();
+    check(rail_cause[R_OV] && rail_trip, "OV run of 300 samples did not latch at the rail start");
+    set_rail_en(1'b0);
+    error_sample(0);
+    tick();
+    clear_all();
+    cfg.ov_count = 8'd4;
+
+    cfg.uv_count = 8'd255;
+    loop_state   = LOOP_CLOSED;
+    repeat (300) begin
+      error_sample(-201);
+      tick();
+    end
+    check(rail_cause == '0, "UV latched while the rail was disabled");
+    set_rail_en(1'b1);
+    tick();
+    check(rail_cause[R_UV] && rail_trip, "UV run of 300 samples did not latch at the rail start");
+    set_rail_en(1'b0);
+    loop_state = LOOP_OFF;
+    error_sample(0);
+    tick();
+    clear_all();
+    cfg.uv_count = 8'd4;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random traffic against the model
   // ---------------------------------------------------------------------------
@@ -746,6 +786,7 @@ module tb_protect;
     test_overcurrent_count();
     test_phase_causes();
     test_rail_causes();
+    test_long_runs();
     random_traffic();
 
     // The random run must have reached every cause

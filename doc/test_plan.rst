@@ -1,0 +1,422 @@
+..
+   ==========================================================================
+   test_plan.rst : features, tests, cover points and coverage goals
+   ==========================================================================
+
+=======================
+Marmolada-VRM Test Plan
+=======================
+
+1 Verification Environment
+==========================
+
+Marmolada-VRM is verified at two levels. A unit bench drives one unit and
+compares every output, cycle by cycle or transaction by transaction, with a
+model written from the Block Specification. The top-level testbench runs
+``mrm_top`` in closed loop against a switched eight-phase buck plant written
+in C, programs the block through an AXI4-Lite master with random timing and
+compares every compensator, feedforward, droop and sharing result with the C
+reference model over DPI. Its checkers hold the invariants of the block in
+every cycle of every test: minimum on and off times, no switching before
+ready, carrier spacing, the latencies of section 12 of the Block
+Specification and exactly one outcome for every hint. A test passes when it
+reports no failed check and at least one passed check.
+
+The testbenches are listed below.
+
+====================  ====================================  ======================================
+Testbench             Unit                                  Reference
+====================  ====================================  ======================================
+``tb_div_srt4``       Divider core in six widths,           Exact integer quotient, remainder,
+                      exhaustive up to 12 bits              rounding and flags
+``tb_div_arb``        Divider clients                       Integer model of both divisions and of
+                                                            Vin undervoltage
+``tb_sense_imon``     IMON calibration, averages, total     Model of sections 4.1 to 4.3
+``tb_sense_volt``     Error and Vin filters                 C reference model over DPI
+``tb_comp``           Compensator                           C reference model and its
+                                                            double-precision twin
+``tb_phase_est``      Load estimate                         64-bit model of section 8.4
+``tb_phase_ctrl``     Phase state machines and count        Directed cases with ready models
+``tb_phase_balance``  Current balance                       C reference model over DPI
+``tb_dpwm``           DPWM                                  Cycle-accurate model of one phase per
+                                                            channel
+``tb_hint_sched``     Hint scheduler and table              Sorted-table model of section 10
+``tb_protect``        Protection and causes                 Cycle model of section 11
+``tb_regfile``        Status, telemetry and VINUV_CFG       Field tables of the Interface
+                                                            Specification
+``tb``                Whole block in closed loop            C plant, C reference model and
+                                                            checkers
+====================  ====================================  ======================================
+
+Each test is one line of the test list, with its name, top, sources, seed
+and plusargs. ``make test`` runs the list in the simulator, ``make
+test-verilator`` in Verilator and ``make coverage`` in Verilator with
+coverage. The C reference model has its own test program (``model_ref``),
+which checks the model against hand-computed values and is not part of the
+coverage.
+
+2 Features
+==========
+
+2.1 Registers and bus
+---------------------
+
+The bus and register features of the Interface Specification are covered as
+below.
+
+==============================  ==================================  ================================
+Feature                         Tests                               Cover points
+==============================  ==================================  ================================
+Map, reset values, read-back    ``top_regs_1`` to ``top_regs_3``,   ``cg_bus.cp_rresp``
+                                ``regfile``
+Status and telemetry fields     ``regfile``
+DECERR, SLVERR, byte strobes    ``top_regs_1`` to ``top_regs_3``,   ``cg_bus.cp_bresp``
+                                ``top_hint_edge``
+Back-pressure, parallel paths   ``top_regs_1`` to ``top_regs_3``
+Reset in mid-traffic            ``top_reset_traffic``,              ``c_bus_reset_traffic``,
+                                ``top_random_init``,                ``c_bus_first_cycle``
+                                ``top_regs_1``
+Causes and interrupt            ``top_regs_1`` to ``top_regs_3``,   ``c_irq``
+                                ``top_fault_oc``
+Time base, load and capture     ``top_regs_1`` to ``top_regs_3``,   ``c_time_load``
+                                ``top_hint_wrap``
+==============================  ==================================  ================================
+
+2.2 Sense front end
+-------------------
+
+The sense features of section 4 of the Block Specification are covered as
+below.
+
+==============================  ==================================  ================================
+Feature                         Tests                               Cover points
+==============================  ==================================  ================================
+Calibration, round robin        ``sense_imon``,                     ``cg_cal.cp_phase``,
+                                ``top_imon_same_cycle``,            ``c_imon_all``
+                                ``top_sharing_120``
+Averages and zero cross         ``sense_imon``,                     ``c_zero_cross``
+                                ``top_light_skip_1``
+Total current                   ``sense_imon``,
+                                ``top_static_acc_1`` to
+                                ``top_static_acc_8``
+Error and Vin filters           ``sense_volt``,
+                                ``top_vin_step_1``, ``top_regs_1``
+==============================  ==================================  ================================
+
+2.3 Compensator
+---------------
+
+The compensator features of section 5 of the Block Specification are covered
+as below. ``comp`` runs random updates with rail cycling, stale FF, dropped
+samples and bank requests against the C reference model.
+
+==============================  ==================================  ================================
+Feature                         Tests                               Cover points
+==============================  ==================================  ================================
+Update cadence, drops           ``comp``, ``top_regs_1``            ``c_sample_drop``
+Loop error and droop            ``comp``, ``top_static_acc_4`` to   ``c_droop``
+                                ``top_static_acc_8``,
+                                ``top_ll_high_load_1``
+Control law, anti-windup        ``comp``, ``top_coef_commit_1``     ``c_integ_freeze``,
+                                                                    ``c_p_saturated``,
+                                                                    ``c_integ_saturated``
+Duty, feedforward, clamps       ``comp``, ``top_vin_step_1``,       ``c_duty_clamp_high``,
+                                ``top_vin_step_2``                  ``c_duty_clamp_low``
+Loop states, soft start         ``comp``, ``top_loop_fixed_1`` to   ``c_loop_soft_start``,
+                                ``top_loop_fixed_3``,               ``c_loop_closed``,
+                                ``top_precharge_start``,            ``c_loop_stop_closed``,
+                                ``top_skip_soft_start``             ``c_ss_skip``
+Fast path                       ``comp``, ``top_nohint_step``,      ``c_fast_entry``
+                                ``top_shed_fast``
+Precision against the twin      ``comp``
+Coefficient banks               ``comp``, ``top_bank_switch_1``,    ``c_bank_change_closed``,
+                                ``top_coef_commit_1``,              ``c_commit_active``,
+                                ``top_bank_steady_error``           ``cg_bank.cp_bank``
+==============================  ==================================  ================================
+
+2.4 Divider
+-----------
+
+The divider features of section 6 of the Block Specification are covered as
+below.
+
+==============================  ==================================  ================================
+Feature                         Tests                               Cover points
+==============================  ==================================  ================================
+Quotient, remainder, flags      ``div_srt4``
+Clients and order               ``div_arb``, ``top_vin_step_1``,    ``c_ff_update``,
+                                ``top_sharing_240``                 ``c_share_update``
+Vin undervoltage                ``div_arb``,                        ``c_ff_stale``,
+                                ``top_vin_uv_division``,            ``c_vin_uv_mid_divide``
+                                ``top_fault_vin_uv``
+==============================  ==================================  ================================
+
+2.5 Phase manager
+-----------------
+
+The phase-manager features of section 8 of the Block Specification are
+covered as below.
+
+==============================  ==================================  ================================
+Feature                         Tests                               Cover points
+==============================  ==================================  ================================
+Ranks and target count          ``phase_ctrl``, ``top_respace_1``,  ``cg_count.cp_switching``
+                                ``top_hint_step``
+Wake and ramp-in                ``phase_ctrl``,                     ``c_wake``, ``c_wake_to_on``,
+                                ``top_loop_fixed_1``,               ``c_wake_to_ramp_in``,
+                                ``top_hint_step``,                  ``c_ramp_in_done``,
+                                ``top_fault_wake_timeout``          ``c_wake_dropped``,
+                                                                    ``c_wake_saturated``
+Ramp-out and turn back          ``phase_ctrl``,                     ``c_ramp_out``, ``c_turn_back``,
+                                ``top_hint_rampout``,               ``c_ramp_in_to_out``,
+                                ``top_ramp_in_fault``,              ``c_ramp_out_done``
+                                ``top_ramp_out_fault``
+Unusable phase, rail stop       ``phase_ctrl``,                     ``c_unusable_on``,
+                                ``top_fault_stage``,                ``c_hold_in_ramp``
+                                ``top_fault_no_phase``,
+                                ``top_fault_ov``
+Counts and banks                ``phase_ctrl``,                     ``cg_bank.cp_bank``
+                                ``top_auto_count``,
+                                ``top_bank_switch_1``
+Load estimate                   ``phase_est``, ``top_auto_count``
+Adding and shedding             ``phase_ctrl``,                     ``c_add_several``, ``c_shed``
+                                ``top_auto_count``,
+                                ``top_auto_count_2``,
+                                ``top_shed_fast``,
+                                ``top_shed_fast_path``
+Current balance                 ``phase_balance``,                  ``c_trim_limit``
+                                ``top_sharing_120``,
+                                ``top_sharing_240``
+==============================  ==================================  ================================
+
+2.6 DPWM
+--------
+
+The DPWM features of section 9 of the Block Specification are covered as
+below. ``tb_dpwm`` also counts its own scenario items (period starts, dither
+carries, skipped and truncated periods, withdrawn drive) and fails when one
+of them is not seen.
+
+==============================  ==================================  ================================
+Feature                         Tests                               Cover points
+==============================  ==================================  ================================
+Master counter and slots        ``dpwm``, ``top_respace_1``,        ``c_respace``,
+                                ``top_bank_switch_1``               ``c_period_change``
+Period start                    ``dpwm``, ``top_respace_1``,
+                                ``top_loop_fixed_2``
+On-count and dither             ``dpwm``, ``top_static_acc_1`` to
+                                ``top_static_acc_8``
+Skip mode                       ``dpwm``, ``top_light_skip_1``,     ``c_skip_tri``
+                                ``top_light_skip_2``,
+                                ``top_skip_soft_start``
+Truncation                      ``dpwm``, ``top_oc_truncate_1``,    ``c_truncated``, ``c_oc_skip``
+                                ``top_overload_1mhz``
+Fast-path override              ``dpwm``, ``top_fast_path_oc``,     ``c_fast_override``
+                                ``top_nohint_step``
+Priorities, withdrawn drive     ``dpwm``, ``top_fault_ov``,         ``c_force_low``,
+                                ``top_fault_ready_lost``            ``c_pulse_withdrawn``
+==============================  ==================================  ================================
+
+2.7 Hint scheduler
+------------------
+
+The hint features of section 10 of the Block Specification are covered as
+below.
+
+==============================  ==================================  ================================
+Feature                         Tests                               Cover points
+==============================  ==================================  ================================
+Push checks and table           ``hint_sched``, ``top_hint_edge``,  ``cg_hint.cp_push``,
+                                ``top_hint_log``                    ``c_hint_full``
+Firing and pre-activation       ``hint_sched``, ``top_hint_step``,  ``c_prearm``, ``c_hold``
+                                ``top_hint_order``,
+                                ``top_hint_late``,
+                                ``top_hint_wrap``
+Cancel, flush and the log       ``hint_sched``, ``top_hint_edge``,  ``cg_hint.cp_outcome``,
+                                ``top_hint_log``                    ``c_hint_drop``,
+                                                                    ``c_hint_flush``
+==============================  ==================================  ================================
+
+2.8 Protection
+--------------
+
+The protection features of section 11 of the Block Specification are covered
+as below.
+
+==============================  ==================================  ================================
+Feature                         Tests                               Cover points
+==============================  ==================================  ================================
+Phase overcurrent               ``protect``, ``top_fault_oc``,      ``c_cause_overcurrent``
+                                ``top_oc_truncate_1``,
+                                ``top_count_change_oc``
+Power-stage causes              ``protect``, ``top_fault_stage``,   ``c_cause_stage_fault``,
+                                ``top_fault_ready_lost``,           ``c_cause_ready_lost``,
+                                ``top_fault_wake_timeout``,         ``c_cause_wake_timeout``,
+                                ``top_fault_ready_stuck``           ``c_cause_ready_stuck``
+Rail causes, long runs          ``protect``, ``top_fault_ov``,      ``c_cause_ov``, ``c_cause_uv``,
+                                ``top_fault_uv``,                   ``c_cause_vin_uv``,
+                                ``top_fault_vin_uv``,               ``c_cause_no_phase``,
+                                ``top_fault_no_phase``              ``c_rail_trip``
+Overvoltage hold                ``protect``, ``top_fault_ov``       ``c_force_low``
+==============================  ==================================  ================================
+
+3 Corner Cases
+==============
+
+The corner cases named in the requirements are covered by the tests below.
+
+==================================================  ============================================
+Case                                                Tests
+==================================================  ============================================
+A hint already past, or inside its lead time        ``top_hint_edge``, ``hint_sched``
+A cancel after the pre-activation has fired         ``top_hint_edge``, ``hint_sched``
+A shed decision during the fast path                ``top_shed_fast``, ``top_shed_fast_path``
+A phase-count change with one phase in overcurrent  ``top_count_change_oc``
+Vin crossing undervoltage during a division         ``top_vin_uv_division``, ``div_arb``
+Reset in mid-traffic and access at release          ``top_reset_traffic``, ``top_regs_1``
+Every flop from a random value                      ``top_random_init``
+==================================================  ============================================
+
+4 Requirement Targets
+=====================
+
+Each target of the requirements is measured by the test below. A target is
+never rewritten from a result.
+
+============================================  ========================  ============================
+Target                                        Limit                     Measured by
+============================================  ========================  ============================
+Static accuracy, 5 to 240 A, 10.8 to 13.2 V   within 0.5 mV of the      ``top_static_acc_1`` to
+                                              setpoint                  ``top_static_acc_8``
+Current sharing above 50% load                within 3% of the mean     ``top_sharing_120``,
+                                                                        ``top_sharing_240``
+Hinted step 40 to 200 A at 1 A/ns             at most 30 mV undershoot  ``top_hint_step``,
+                                                                        ``top_hint_step_2``
+The same step without a hint                  reported only             ``top_nohint_step``
+Error strobe to duty register                 at most 20 cycles         every top-level test
+Error strobe to fast path                     at most 6 cycles          every top-level test
+IMON strobe to truncation                     at most 5 cycles          ``protect``,
+                                                                        ``top_overload_1mhz``,
+                                                                        ``top_imon_same_cycle``
+Duty against the twin, 100,000 updates        within 2 LSB              ``comp``
+Divider identity, exhaustive at 10 bits       q x d + r = a, r < d      ``div_srt4``
+Compensator, FF and droop against the model   equal on every update     every top-level test,
+                                                                        ``comp``
+Line and branch coverage of the RTL           at least 90% each         ``make coverage``
+============================================  ========================  ============================
+
+5 Coverage
+==========
+
+5.1 Measurement
+---------------
+
+The simulator counts no coverage, so coverage is measured in Verilator 5.052.
+``make coverage`` builds each testbench of the test list once, with line,
+branch and user coverage on and testbench files excluded, runs every line of
+the list from that build in parallel and merges the data. Lines and branches
+are counted per source position of ``rtl/*.sv`` and merged over instances,
+parameter sets and runs. A line is a source line inside a block that
+Verilator counts, and it is hit when one of those blocks ran. A branch is one
+arm of an ``if``, ``else``, ``case`` item or conditional operator, an implied
+``else`` included, and it is hit when that arm ran.
+
+Functions and tasks of the testbench are built without inlining for coverage,
+because inlining the nested test tasks makes the top-level build run for more
+than half an hour. The check counts of the top-level tests match those of the
+simulator with this option.
+
+5.2 Goals
+---------
+
+The coverage step passes when all the conditions below hold.
+
+* Every run of the test list passes and leaves its data file.
+* At least 90% of the lines and 90% of the branches of ``rtl/*.sv`` are hit,
+  after exclusions.
+* Every cover point of section 2 is hit. A ``cover property`` is hit when it
+  matched at least once, and a covergroup coverpoint when each of its bins
+  was sampled at least once.
+
+The cover points of the top-level testbench are ``cover property``
+statements and covergroups in ``dv/tb/mrm_cover.sv``, which is bound into
+``mrm_top``. The compensator bench holds ``c_duty_clamp_high``,
+``c_duty_clamp_low``, ``c_integ_freeze``, ``c_p_saturated`` and
+``c_integ_saturated``, because the closed loop against the plant never
+drives the duty into its limits. The phase-control bench holds
+``c_ramp_in_to_out``, ``c_hold_in_ramp`` and ``c_wake_saturated``. Verilator
+counts the matches of plain boolean cover properties and the bins of
+covergroups with plain crosses, so every cover point is written in that
+form.
+
+5.3 Exclusions
+--------------
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, each by file and
+line range, pattern or region, with its reason. A line that is merely not
+hit is never excluded. The report of the coverage step gives, for every
+entry, the count of excluded branch points that were hit anyway. The
+entries fall into the groups below.
+
+========================  ==================================  ====================================
+Group                     Entries                             Reason
+========================  ==================================  ====================================
+Never synthesized         Every ``ifndef SYNTHESIS``          Assertions and their helpers, and a
+                          section, ``cfg_reset_value``        constant function evaluated once at
+                                                              elaboration
+Arms ending in a return   ``sat_u`` and ``round_half`` in     Verilator 5.052 counts such an arm
+                          the compensator, ``section_of`` in  only after its return, so it never
+                          the register file                   counts. The saturating arms are
+                                                              cover points of the compensator
+                                                              bench, and the other arms run in
+                                                              every update or read
+Unreachable               Divider state recovery, full-case   No input of the block reaches them,
+                          default of the read sections,       for the reason given in each entry
+                          balance error below its minimum,
+                          EST_K below 6
+========================  ==================================  ====================================
+
+5.4 Results
+-----------
+
+The figures below were measured by ``make coverage`` with the exclusions
+applied. Lines and branches are counted once per source position.
+
+==============================  ==============  =======  ==============  =======
+Unit                            Lines hit       Share    Branches hit    Share
+==============================  ==============  =======  ==============  =======
+Registers and hint scheduler    823 of 823      100.0%   346 of 347      99.7%
+Sense front end                 134 of 134      100.0%   46 of 46        100.0%
+Compensator                     351 of 351      100.0%   177 of 178      99.4%
+Divider                         137 of 137      100.0%   85 of 85        100.0%
+Phase manager                   431 of 431      100.0%   184 of 185      99.5%
+DPWM                            211 of 211      100.0%   93 of 93        100.0%
+Protection                      86 of 86        100.0%   44 of 44        100.0%
+Common and top level            43 of 43        100.0%   7 of 7          100.0%
+Total                           2216 of 2216    100.0%   982 of 985      99.7%
+==============================  ==============  =======  ==============  =======
+
+Every cover point of section 2 was hit. The run took about 11 minutes from
+an empty build folder, on 8 cores shared with other jobs, and about 5 minutes
+when the builds were up to date. ``top_skip_soft_start`` fails on the
+present design, as listed in the known issues of the README, and leaves no
+coverage data, so ``make coverage`` fails until that test passes. Its
+stimulus is not counted in the figures above.
+
+5.5 Branches Not Reached
+------------------------
+
+The branches below are not hit and are not excluded.
+
+========================  ==========================  ============================================
+File and line             Branch                      Reason
+========================  ==========================  ============================================
+``mrm_comp.sv`` 259       Upper limit of e            e = -(err_filt + droop) is at most 2^15,
+                                                      because err_filt is s16 and droop is never
+                                                      negative
+``mrm_phase_ctrl.sv`` 55  Tick timer at its limit     The 32-bit timers saturate after 2^32 ticks
+                                                      (11.9 s), far beyond any test
+``mrm_regfile.sv`` 298    Implied else in             Only addresses that ``cfg_view`` matched
+                          ``cfg_update``              reach it, and those are the two blocks
+                                                      tested before
+========================  ==========================  ============================================
