@@ -11,7 +11,7 @@ TESTS     ?= .
 
 include tools/tools.mk
 
-.PHONY: all lint test test-verilator elab synth mutants formal clean
+.PHONY: all lint test test-verilator coverage elab synth mutants formal clean
 
 all: lint test elab
 
@@ -29,13 +29,13 @@ test:
 	SIM_RUN=$(SIM_RUN) BUILD_DIR=$(CURDIR)/$(BUILD)/test dv/run_tests.sh dv/tests/cases/tests.txt '$(TESTS)'
 
 test-verilator:
-	SIM_RUN=dv/vl_sim.sh BUILD_DIR=$(CURDIR)/$(BUILD)/test-vl dv/run_tests.sh dv/tests/cases/tests.txt '$(TESTS)'
+	BUILD_DIR=$(CURDIR)/$(BUILD)/verilator dv/vl_list.sh dv/tests/cases/tests.txt '$(TESTS)'
 
 # ---------------------------------------------------------------------------
-# Coverage: line, branch and cover points of the test list in Verilator
+# Coverage: the whole list in Verilator from the same builds, then the report
 # ---------------------------------------------------------------------------
 coverage:
-	BUILD_DIR=$(CURDIR)/$(BUILD)/coverage dv/coverage/run.sh dv/tests/cases/tests.txt
+	BUILD_DIR=$(CURDIR)/$(BUILD)/verilator dv/coverage/run.sh dv/tests/cases/tests.txt
 
 # ---------------------------------------------------------------------------
 # Mutants: deliberate one-line faults, each run against its test in a copy

@@ -32,7 +32,11 @@ run_one() {
       timeout "${TEST_TIMEOUT:-900}" "$build/$name/program" "$seed" "$@" >> "$log" 2>&1
     rc=$?
   else
-    timeout "${TEST_TIMEOUT:-900}" "$sim" "$top" "$build/$name" "$seed" "${args[@]}" "$@" > "$log" 2>&1
+    # The top-level bench draws from its own generator, seeded by +SEED
+    local plusargs=("$@")
+    [[ " $* " == *" +SEED="* ]] || plusargs+=("+SEED=$seed")
+    timeout "${TEST_TIMEOUT:-900}" "$sim" "$top" "$build/$name" "$seed" "${args[@]}" \
+      "${plusargs[@]}" > "$log" 2>&1
     rc=$?
   fi
   local summary

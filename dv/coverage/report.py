@@ -189,6 +189,7 @@ def main():
         print(f"error: {error}")
         print("FAIL line total (no figure)")
         print("FAIL branch total (no figure)")
+        print("FAIL cover points (no figure)")
         return 1
 
     excluded = {name: set() for name in rtl_files}
@@ -229,6 +230,10 @@ def main():
         lines = line_count[name]
         branches = branch_count[name]
         if not lines and not branches:
+            # Packages hold only types and constants, every module must be seen
+            has_module = any(re.match(r"\s*module\s", text) for text in rtl_files[name])
+            if has_module:
+                verdicts.append((False, f"data of {name}: no line or branch point"))
             continue
         row = [sum(1 for c in lines.values() if c), len(lines),
                sum(1 for c in branches.values() if c), len(branches)]
@@ -262,8 +267,18 @@ def main():
 
     line_pct = percent(totals[0], totals[1])
     branch_pct = percent(totals[2], totals[3])
-    verdicts.append((totals[1] > 0 and line_pct >= TARGET, f"line total {line_pct:.1f}%"))
-    verdicts.append((totals[3] > 0 and branch_pct >= TARGET, f"branch total {branch_pct:.1f}%"))
+    cover_hit = sum(1 for ok, _, _ in results if ok)
+    cover_pct = percent(cover_hit, len(results))
+    print("\nfigures")
+    print(f"  lines         {totals[0]:6d} of {totals[1]:<6d} {line_pct:6.1f}%")
+    print(f"  branches      {totals[2]:6d} of {totals[3]:<6d} {branch_pct:6.1f}%")
+    print(f"  cover points  {cover_hit:6d} of {len(results):<6d} {cover_pct:6.1f}%")
+    verdicts.append((totals[1] > 0 and line_pct >= TARGET,
+                     f"line total {totals[0]} of {totals[1]}, {line_pct:.1f}%"))
+    verdicts.append((totals[3] > 0 and branch_pct >= TARGET,
+                     f"branch total {totals[2]} of {totals[3]}, {branch_pct:.1f}%"))
+    verdicts.append((bool(results) and cover_hit == len(results),
+                     f"cover points {cover_hit} of {len(results)} hit"))
     for ok, name, text in results:
         verdicts.append((ok, f"cover {name} ({text})"))
     print()

@@ -529,6 +529,8 @@ module tb_div_arb;
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
+    int list_seed;
+    if ($value$plusargs("SEED=%d", list_seed)) rng = SEED + (64'(list_seed - 1) << 32);
     cycle      = 0;
     cfg        = '0;
     cfg.vref   = RST_VREF;

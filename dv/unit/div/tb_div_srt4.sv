@@ -299,7 +299,9 @@ module tb_div_srt4;
     endtask
 
     initial begin
-      rng      = SEED + 64'(c);
+      int list_seed;
+      if (!$value$plusargs("SEED=%d", list_seed)) list_seed = 1;
+      rng      = SEED + 64'(c) + (64'(list_seed - 1) << 32);
       cfg_pass = 0;
       cfg_fail = 0;
       rst_n    = 1'b0;

@@ -270,7 +270,6 @@ module tb_regfile;
     stat    = '0;
     rail_cause  = '0;
     phase_cause = '0;
-    void'($urandom(32'h4D52_0AC0));
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
