@@ -51,7 +51,8 @@ def span_lines(text):
 
 
 # -----------------------------------------------------------------------------
-# Exclusions: file | lines A-B "TEXT", match REGEX or region START .. END | reason
+# Exclusions: file | lines A-B "TEXT", at "TEXT" +N, match REGEX or region
+# START .. END | reason
 # -----------------------------------------------------------------------------
 def read_exclusions(path, rtl_files):
     entries = []
@@ -89,6 +90,16 @@ def select_lines(source, kind, argument, path, number):
         if text not in source[first - 1]:
             raise ValueError(f"{path}:{number}: line {first} no longer holds {text}")
         selected = set(range(first, last + 1))
+    elif kind == "at":
+        # The quoted text must stand on exactly one line, which may move
+        found = re.fullmatch(r'"(.+)" \+(\d+)', argument)
+        if not found:
+            raise ValueError(f"{path}:{number}: bad argument {argument}")
+        text, after = found.group(1), int(found.group(2))
+        hits = [k + 1 for k, line in enumerate(source) if text in line]
+        if len(hits) != 1:
+            raise ValueError(f"{path}:{number}: {text} stands on {len(hits)} lines, not one")
+        selected = set(range(hits[0], min(hits[0] + after, len(source)) + 1))
     elif kind == "match":
         regex = re.compile(argument)
         selected = {k + 1 for k, text in enumerate(source) if regex.search(text)}
@@ -165,7 +176,11 @@ def cover_results(points, names):
 # Report
 # -----------------------------------------------------------------------------
 def percent(hit, total):
-    return 100.0 * hit / total if total else 100.0
+    return 100.0 * hit / total if total else 0.0
+
+
+def share(hit, total):
+    return f"{percent(hit, total):6.1f}" if total else "     -"
 
 
 def main():
@@ -196,6 +211,14 @@ def main():
     for entry in entries:
         for name, lines in entry["lines"].items():
             excluded[name] |= lines
+
+    # Verilator's own points on the RTL, before exclusions, as a cross-check
+    raw = {}
+    for point in points:
+        if point.get("t") in ("line", "branch") and point.get("f", "").startswith("rtl/"):
+            key = (point["f"], point.get("l"), point.get("n"), point["t"], point.get("o"))
+            raw[key] = raw.get(key, 0) + point["count"]
+    raw_hit = sum(1 for count in raw.values() if count)
 
     # Merge over instances, parameter sets and runs by source position
     line_count = {name: {} for name in rtl_files}
@@ -238,14 +261,14 @@ def main():
         row = [sum(1 for c in lines.values() if c), len(lines),
                sum(1 for c in branches.values() if c), len(branches)]
         totals = [a + b for a, b in zip(totals, row)]
-        print(f"{name:26s} {row[0]:7d}/{row[1]:<7d} {percent(row[0], row[1]):6.1f} "
-              f"{row[2]:7d}/{row[3]:<7d} {percent(row[2], row[3]):6.1f}")
+        print(f"{name:26s} {row[0]:7d}/{row[1]:<7d} {share(row[0], row[1])} "
+              f"{row[2]:7d}/{row[3]:<7d} {share(row[2], row[3])}")
         for line in sorted(k for k, c in lines.items() if not c):
             missed.append(f"{name}:{line}: line  {rtl_files[name][line - 1].strip()}")
         for start, column, kind in sorted(k for k, c in branches.items() if not c):
             missed.append(f"{name}:{start}: {kind:5s} {rtl_files[name][start - 1].strip()}")
-    print(f"{'total':26s} {totals[0]:7d}/{totals[1]:<7d} {percent(totals[0], totals[1]):6.1f} "
-          f"{totals[2]:7d}/{totals[3]:<7d} {percent(totals[2], totals[3]):6.1f}")
+    print(f"{'total':26s} {totals[0]:7d}/{totals[1]:<7d} {share(totals[0], totals[1])} "
+          f"{totals[2]:7d}/{totals[3]:<7d} {share(totals[2], totals[3])}")
 
     print("\nexclusions (entry, lines, branch points hit inside)")
     for entry in entries:
@@ -273,6 +296,8 @@ def main():
     print(f"  lines         {totals[0]:6d} of {totals[1]:<6d} {line_pct:6.1f}%")
     print(f"  branches      {totals[2]:6d} of {totals[3]:<6d} {branch_pct:6.1f}%")
     print(f"  cover points  {cover_hit:6d} of {len(results):<6d} {cover_pct:6.1f}%")
+    print(f"  Verilator points on the RTL before exclusions {raw_hit} of {len(raw)}, "
+          f"{percent(raw_hit, len(raw)):.1f}%")
     verdicts.append((totals[1] > 0 and line_pct >= TARGET,
                      f"line total {totals[0]} of {totals[1]}, {line_pct:.1f}%"))
     verdicts.append((totals[3] > 0 and branch_pct >= TARGET,

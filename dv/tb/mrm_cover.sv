@@ -332,6 +332,26 @@ module mrm_cover
   endgroup
 
   // ---------------------------------------------------------------------------
+  // Run-time modes in closed loop
+  // ---------------------------------------------------------------------------
+  logic mode_sample;
+
+  assign mode_sample = rst_n && wrap && loop_state == LOOP_CLOSED;
+
+  covergroup cg_mode @(posedge i_clk);
+    cp_period: coverpoint cfg.period iff (mode_sample) {
+      bins f1mhz = {PERIOD_MIN};
+      bins between = {[PERIOD_MIN + 1 : PERIOD_MAX - 1]};
+      bins f400khz = {PERIOD_MAX};
+    }
+    cp_bank: coverpoint bank iff (mode_sample);
+    cp_auto: coverpoint cfg.auto_mode iff (mode_sample);
+    cp_skip: coverpoint cfg.skip_en iff (mode_sample);
+    cp_load_line: coverpoint cfg.ll_en iff (mode_sample);
+    cp_prefetch: coverpoint cfg.prefetch_en iff (mode_sample);
+  endgroup
+
+  // ---------------------------------------------------------------------------
   // Sampling
   // ---------------------------------------------------------------------------
   cg_bus   u_cg_bus = new();
@@ -339,6 +359,7 @@ module mrm_cover
   cg_bank  u_cg_bank = new();
   cg_count u_cg_count = new();
   cg_hint  u_cg_hint = new();
+  cg_mode  u_cg_mode = new();
 
 endmodule
 
