@@ -9,6 +9,7 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 build=${BUILD_DIR:-$root/build/equivalence}
 limit=${PROOF_TIMEOUT:-3600}
+jobs=${JOBS:-$(nproc)}
 selected=("$@")
 
 rm -rf "$build"
@@ -64,11 +65,17 @@ prove() {
   return 1
 }
 
-while IFS=$'\t' read -r id config expect file line old new; do
-  if [[ ${#selected[@]} -eq 0 || " ${selected[*]} " == *" $id "* ]]; then
-    prove "$id" "$config" "$expect" "$file" "$line" "$old" "$new"
-  fi
-done < <(awk 'NR > 1' "$here/proofs.tsv") | tee "$build/results.txt"
+# Proofs run in parallel, the compensator first because its proofs are the
+# longest. Each row goes through as seven NUL-separated fields.
+export -f prove lookup
+export build here root limit
+awk -F '\t' 'NR > 1 { print ($2 == "comp_reinit.eqy" ? 0 : 1) "\t" NR "\t" $0 }' "$here/proofs.tsv" |
+  sort -t $'\t' -k1,1n -k2,2n | cut -f 3- |
+  while IFS=$'\t' read -r id config expect file line old new; do
+    if [[ ${#selected[@]} -eq 0 || " ${selected[*]} " == *" $id "* ]]; then
+      printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$config" "$expect" "$file" "$line" "$old" "$new"
+    fi
+  done | xargs -0 -n 7 -P "$jobs" bash -c 'prove "$@"' _ | tee "$build/results.txt"
 
 total=$(grep -c '' "$build/results.txt")
 failed=$(grep -vc '^OK ' "$build/results.txt")
