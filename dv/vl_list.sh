@@ -15,10 +15,10 @@ build=${BUILD_DIR:-$root/build/verilator}
 jobs=${JOBS:-$(nproc)}
 start=$SECONDS
 
-# The top-level bench is built without inlining its functions and tasks,
-# because inlining the nested test tasks grows its model twentyfold and the
-# build past half an hour. Its test tasks write module variables, so IMPURE
-# is waived.
+# The top-level bench is built without inlining its functions and tasks.
+# With the nested test tasks inlined, one file of its model alone compiles
+# for more than 15 minutes, against about one minute for the whole build
+# without. Its test tasks write module variables, so IMPURE is waived.
 no_inline_tops=tb
 
 cd "$root"
@@ -150,7 +150,7 @@ run_one() {
 }
 
 # -----------------------------------------------------------------------------
-# Scheduler: at most JOBS builds and runs at once, runs first, longest first
+# Scheduler, at most JOBS builds and runs at once
 # -----------------------------------------------------------------------------
 declare -A last_time=()
 if [[ -f $build/times.txt ]]; then
@@ -159,6 +159,7 @@ if [[ -f $build/times.txt ]]; then
   done < "$build/times.txt"
 fi
 
+# Ready runs go before builds, the longest of the last run first
 ready=("${runs[@]}")
 pending=("${ordered[@]}")
 declare -A job_build=()

@@ -59,9 +59,10 @@ else
     echo "FAIL annotation, see $report/merge.log" >> "$verdicts"
   python3 "$root/dv/coverage/report.py" "$report/merged.dat" "$exclusions" "$plan" "$root/rtl" \
     > "$report/report.txt" 2>&1
-  echo "report.py exit code $?" >> "$report/report.txt"
+  rc=$?
   cat "$report/report.txt"
   grep -E '^(PASS|FAIL) ' "$report/report.txt" >> "$verdicts"
+  [[ $rc -eq 0 ]] || echo "FAIL report exit code $rc" >> "$verdicts"
 fi
 
 # Every section of the report must have given its verdict
