@@ -46,6 +46,8 @@ Testbench             Unit                                  Reference
                                                             Specification
 ``tb``                Whole block in closed loop            C plant, C reference model and
                                                             checkers
+``sim_*``             Divider, bus slave, DPWM channel,     Properties of the formal proofs as
+                      hint table and scheduler              concurrent SVA, random stimulus
 ====================  ====================================  ======================================
 
 Each test is one line of the test list, with its name, top, sources, seed
@@ -533,7 +535,7 @@ covergroup coverpoint as one. Of Verilator's own line and branch points in
 ``rtl/``, 1197 of 1214 (98.6%) were hit before exclusions. From an empty
 build folder, ``make coverage`` took 8 minutes with JOBS=3 on 8 cores that
 other jobs kept busy (load average about 16), and used 21 minutes of
-processor time. ``top_skip_soft_start`` fails on the present design, as
+processor time. With the builds up to date it took 2 minutes. ``top_skip_soft_start`` fails on the present design, as
 listed in the known issues of the README, so its data is left out of the
 figures above.
 

@@ -58,6 +58,9 @@ C reference model bit for bit. The RTL is SystemVerilog at one clock of
 - Design Review (`doc/design_review.rst`): faults found in the plan and the
   tests that cover them.
 - Formal Proofs (`doc/formal.rst`): what each proof shows and its size.
+- Test Plan (`doc/test_plan.rst`): the tests and cover points of every
+  feature, mode, invariant, corner case and review finding, and the coverage
+  goals and results.
 - Register header for software: `sw/mrm_regs.h`.
 - Team tools and versions: `tools/README.rst`.
 
@@ -87,9 +90,9 @@ run after the other only reruns the tests.
 The times of the CI targets are listed below. They were measured on the
 8-core machine while other jobs kept it busy (load average about 16), with
 at most three jobs of our own at once, so the processor time is the better
-guide. The equivalence proofs of mutant survivors now run in parallel, which
-shortens `make mutants` wherever cores are free but leaves its processor time
-as it was.
+guide. The equivalence proofs of mutant survivors run in parallel, longest
+first, which shortens `make mutants` wherever cores are free. Their
+processor time is mostly the two compensator proofs.
 
 | Target | Jobs | Wall time | Processor time |
 |---|---|---|---|
