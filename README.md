@@ -99,12 +99,12 @@ processor time is mostly the two compensator proofs.
 | `make lint` | 1 | 3 s | 3 s |
 | `make elab` | 1 | 0.1 s | 0.1 s |
 | `make test` | 2 | 3.0 min | 10.4 min |
-| `make mutants` | 2 | 5.4 min, of which the proofs 4.1 min | 14.8 min, of which the proofs 12.6 min |
+| `make mutants` | 2 | 7.3 min, of which the proofs 5.5 min | 13.8 min, of which the proofs 11.5 min |
 | `make formal` | one proof file at a time | 1.2 min | 1.3 min |
 | `make coverage`, empty build folder | 3 | 8.1 min | 20.9 min |
-| Total | | 17.8 min | 47.4 min |
+| Total | | 19.7 min | 46.4 min |
 
-The processor time of the whole run is about 47 minutes, so `.ci/run`
+The processor time of the whole run is about 46 minutes, so `.ci/run`
 should take about 25 to 35 minutes on two cores and, with the builds and
 proofs spread over eight idle cores, about 10 to 15 minutes.
 
