@@ -60,6 +60,9 @@ C reference model bit for bit. The RTL is SystemVerilog at one clock of
 - Formal Proofs (`doc/formal.rst`): what each proof shows and its size.
 - Implementation (`doc/implementation.rst`): constraints, synthesis, layout,
   the equivalence proof and the gate-level tests.
+- Test Plan (`doc/test_plan.rst`): the tests and cover points of every
+  feature, mode, invariant, corner case and review finding, and the coverage
+  goals and results.
 - Register header for software: `sw/mrm_regs.h`.
 - Team tools and versions: `tools/README.rst`.
 
@@ -67,7 +70,7 @@ C reference model bit for bit. The RTL is SystemVerilog at one clock of
 
 The test command is `make test`. CI runs `bash .ci/run`, which installs the
 distribution packages it needs and calls `make lint`, `make elab`,
-`make test`, `make mutants` and `make formal`.
+`make test`, `make mutants`, `make formal` and `make coverage`.
 
 Every line of the test list gives its seed, which the runner passes to the
 simulator and, as `+SEED`, to the testbench. The seed drives the testbench's
@@ -79,7 +82,8 @@ loop runs and differ only in their seed.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped file list `rtl/mrm.f`, waivers with reasons in `rtl/lint_waivers.vlt` |
 | `make test` | Every line of `dv/tests/cases/tests.txt` (unit benches, the C model test and top-level tests against the plant) in the simulator, in parallel |
-| `make test-verilator` | The same list in Verilator |
+| `make test-verilator` | The same list in Verilator, built once per testbench with coverage on and every line run from its build |
+| `make coverage` | The whole list in Verilator from the same builds, then line and branch coverage of `rtl/` and the cover points of the test plan (Test Plan, section 8), failing below 90% of lines or branches or on a cover point not hit |
 | `make elab` | Elaboration check by the synthesis tool: no latch, loop, undriven or multiply driven net |
 | `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.txt`, each against its test, with the equivalence proofs of survivors |
 | `make formal` | SymbiYosys proofs of the divider, bus slave, DPWM phase, hint table, scheduler, event log, phase drive path and protection causes, at small sizes or block size (Formal Proofs, `doc/formal.rst`) |
@@ -87,6 +91,33 @@ loop runs and differ only in their seed.
 | `make pnr` | Synthesis, layout of the whole block by the ASAP7 OpenROAD flow scripts at the WC and BC corners (`syn/config.mk`, `syn/mrm_top.sdc`), the equivalence proof of the routed netlist, and last `syn/check_layout.py`, which prints the figures and fails on a missing report, an unrouted net, a router DRC violation or negative slack |
 | `make equiv` | The equivalence proof of the last routed netlist against the RTL alone |
 | `make gls` | Synthesis, then `top_loop_fixed_1` and `top_static_acc_1` built with GATE_LEVEL and the reset bench `dv/gls/tb_gls_reset.sv` on the synthesized netlist (`GLS_NETLIST` names another netlist) |
+
+CI runs `make coverage` but not `make test-verilator`, because the coverage
+step already runs every line of the list in Verilator and fails on the same
+failures. Both targets share the builds in `build/verilator`, and Verilator
+skips a build whose sources and options have not changed, so either target
+run after the other only reruns the tests.
+
+The times of the CI targets are listed below. They were measured on the
+8-core machine while other jobs kept it busy (load average about 16), with
+at most three jobs of our own at once, so the processor time is the better
+guide. The equivalence proofs of mutant survivors run in parallel, longest
+first, which shortens `make mutants` wherever cores are free. Their
+processor time is mostly the two compensator proofs.
+
+| Target | Jobs | Wall time | Processor time |
+|---|---|---|---|
+| `make lint` | 1 | 3 s | 3 s |
+| `make elab` | 1 | 0.1 s | 0.1 s |
+| `make test` | 2 | 3.0 min | 10.4 min |
+| `make mutants` | 2 | 7.3 min, of which the proofs 5.5 min | 13.8 min, of which the proofs 11.5 min |
+| `make formal` | one proof file at a time | 1.2 min | 1.3 min |
+| `make coverage`, empty build folder | 3 | 8.1 min | 20.9 min |
+| Total | | 19.7 min | 46.4 min |
+
+The processor time of the whole run is about 46 minutes, so `.ci/run`
+should take about 25 to 35 minutes on two cores and, with the builds and
+proofs spread over eight idle cores, about 10 to 15 minutes.
 
 The simulator, synthesis, layout and equivalence tools are named only in
 `tools/`, whose README gives their versions and the step each one runs.
@@ -96,8 +127,9 @@ records its wall time in `build/wall_time/`.
 
 ## Measured results
 
-The figures below were measured in simulation against the C plant, or by the
-synthesis tool, with the make target named in each row.
+The figures below were measured in simulation against the C plant, in
+Verilator for coverage, or by the synthesis tool, with the make target named
+in each row.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
@@ -109,6 +141,9 @@ synthesis tool, with the make target named in each row.
 | Compensator duty against its double-precision twin, 100,000 unsaturated updates | within 2 LSB | 0.64 LSB | `make test` (`comp`) |
 | IMON strobe to the end of a pulse over the limit | at most 5 cycles | 2 cycles | `make test` (`top_overload_*`, `top_imon_same_cycle`) |
 | Divider, exhaustive at 10 bits and 200,000 random full-width operands | q x d + r = a, r < d | no error | `make test` (`div_srt4`) |
+| Line coverage of `rtl/` after exclusions, whole test list | at least 90% | 100.0% (2216 of 2216 lines) | `make coverage` |
+| Branch coverage of `rtl/` after exclusions | at least 90% | 99.7% (982 of 985 branches) | `make coverage` |
+| Cover points of the test plan | every one hit | 75 of 75 | `make coverage` |
 | Synthesis at 2.78 ns, ASAP7 slow corner, by the tool's layout estimate | no negative slack | +18 ps, 67,254 cells, 12,492 registers, 9,642 um2 | `make synth` |
 
 ### Layout
@@ -155,12 +190,8 @@ reported, but do not fail it.
 
 | Item | Reason |
 |---|---|
-| `top_skip_soft_start` fails | With one phase at 400 kHz, skip mode and 5 A, the converter is in discontinuous conduction, where the duty that holds 0.75 V is about a quarter below FF. The loop closes at u = 0 and the integrator of that bank needs about 170 us to get there, so Vout drifts to +43 mV after soft start. The soft-start ramp itself stays below +10 mV only with SS_STEP 16 (at 64 it reached +13 mV). |
+| `top_skip_soft_start` fails | With one phase at 400 kHz, skip mode and 5 A, the converter is in discontinuous conduction, where the duty that holds 0.75 V is about a quarter below FF. The loop closes at u = 0 and the integrator of that bank needs about 170 us to get there, so Vout drifts to +43 mV after soft start. The soft-start ramp itself stays below +10 mV only with SS_STEP 16 (at 64 it reached +13 mV). It fails the same way in Verilator and is left out of the coverage figures. |
 | Overload recovery | After 15 us in current limit the output overshoots by about 65 mV on recovery, because the integrator freezes on a duty clamp but not while phases are truncated. A 25 us overload at 1 MHz tripped OV on recovery. |
 | Hold buffers at the ports | Clock tree synthesis adds 10,675 hold buffers, 8.9% more cell area. The worst hold slack before repair was -204 ps, on an input path (`i_axil_wdata` to `u_axil.wr_data_r`). The 50 ps minimum input delay is counted from the ideal clock at the port, while the tree inserts 180 to 210 ps, so paths from the inputs are padded (`i_rst_n` reaches every register). A minimum input delay that includes the insertion delay of the source clock would remove most of them. |
 | Gate-level tests check the ports only | Under GATE_LEVEL the checker, the cover points and the latency and compensator comparisons are left out, so the netlist runs check Vout, settling, the status and telemetry reads and the fault causes. Of the top-level tests only `loop_fixed`, `static_acc` and `vin_step` can be chosen under GATE_LEVEL, and only `top_loop_fixed_1` and `top_static_acc_1` have been run on a netlist. |
-| Verilator runs of the top-level tests | The top-level testbench builds in Verilator but takes about 8 minutes, and the full list has not been run there. |
-| Count above N_CFG after a hint | In automatic mode a hint can keep more phases than N_CFG allows. When it ends, the count falls to N_CFG at once, while the Block Specification, section 8.1, has it fall one phase at a time under the shedding rules. `top_random_2` and `top_random_4` fail on it. |
-| Hints with one timestamp | The second of two hints with equal T is logged ACTED_LATE at its fire, one tick after the first, although both are judged on the sample in which they became due. `top_hint_tie` fails on it, and `top_hint_order` still expects the old outcome. |
-| Integrator windup at no load | With skip on and no load the output stays above Vref, and the integrator winds toward negative saturation because a DUTY_MIN of zero never counts as a low clamp. A later load step, or skip turned off, then trips UV. `top_random_11` and `top_random_12` fail on it. |
-| Coverage | The Verilator coverage step and the test plan are not finished, so line and branch coverage has not been measured. The cover points of `dv/tb/mrm_cover.sv` are compiled into every top-level run. |
+| Branches not reached | Three branches of `rtl/` are never hit and are not excluded: the upper limit of the loop error, the saturation of the 32-bit phase timers after 11.9 s, and an implied else of the register writes (Test Plan, section 8.6). |
