@@ -187,10 +187,11 @@ module tb_regfile;
       randomize_inputs();
 
       expected        = '0;
-      expected[1:0]   = stat.loop_state;
+      expected[1:0]   = stat.loop_state[1:0];
       expected[2]     = stat.fast_active;
       expected[3]     = stat.ff_stale;
       expected[4]     = stat.vin_uv;
+      expected[5]     = stat.loop_state[2];
       expected[11:8]  = stat.n_switching;
       expected[15:12] = stat.n_target;
       expected[23:16] = stat.usable;
