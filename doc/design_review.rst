@@ -63,3 +63,78 @@ R5     One shared calibration multiplier cannot meet the            high      Ov
        overcurrent latency when all eight channels strobe                     raw limit, one comparator per phase                          ``top_imon_same_cycle``
        together
 =====  ===========================================================  ========  ===========================================================  ==================================
+
+3 Revised Start-up, Anti-windup and DPWM
+========================================
+
+The soft start, the anti-windup in current limit, the integrator precision
+and the slot bias correction of the DPWM were revised after the block was
+built. Each revised section of the Block Specification was read against the
+requirements by a reviewer who had no part in it, the compensator section in
+two rounds. SR1 to SR5 are the faults found in the revised plan, SR6 to SR18
+those found in the specification, DP1 to DP3 those in the slot bias
+correction (the lower-severity findings of that review are folded into its
+rows), and R6 a rule that the random mode-change test found undefined.
+
+The findings, their severity, the fix and the covering test are listed below.
+
+=====  ===========================================================  ========  ===========================================================  ==================================
+No.    Failing case                                                 Severity  Fix                                                          Covered by
+=====  ===========================================================  ========  ===========================================================  ==================================
+SR1    A pre-biased output inside the window closes the loop        high      Below Vref the hand-over preset takes the larger of the      ``top_startup_*_0v7``,
+       before the ramp has built any duty, so a preset that                   ramp's u and the u of the measured output (D = Vout / Vin),  ``model_ref``
+       continues the applied duty gives D = 0 and the output                  from the raw sample and the VREF reciprocal
+       collapses under load
+SR2    With skipping off, diode emulation ends while the duty is a  high      A second preset at the end of the closed ramp raises u to    ``top_startup_*``,
+       discontinuous-conduction duty, and the output sags                     the measured output when skipping is off                     ``model_ref``
+SR3    Phases that join during an overload are bank changes that    high      A re-initialization moves I only within its freeze limits    ``top_overload_step``,
+       move I past its freeze, and a join at the hand-over loads              and P takes the rest. At the hand-over the loop is not yet   ``comp``,
+       an undefined u                                                         closed, so the preset stands                                 ``model_ref``
+SR4    With two loop states UV trips at a 0 V start and diode       high      Five loop states. UV counts and diode emulation ends only    ``top_startup_*_0v0``,
+       emulation ends at the close                                            in CLOSED                                                    ``top_fault_uv``
+SR5    The truncation freeze had no defined input, so the C model   medium    Protection registers the truncation flag in the cycle a      ``top_ovl_recovery_*``,
+       could not match                                                        sample is accepted                                           ``comp``,
+                                                                                                                                           ``model_ref``
+SR6    A truncation pulse comes once per truncated period, so the   high      A per-phase truncation run flag, set by a truncation and     ``top_ovl_recovery_*``
+       freeze acted on one update in 10 to 25 and the integrator              cleared by a period without one
+       still wound up
+SR7    A bank change carried the transient of P into I, past the    high      Same fix as SR3                                              ``comp``,
+       fast-path and clamp freezes                                                                                                         ``model_ref``
+SR8    Under current limit the closed ramp ended with the output    high      The target holds while the output lags it by more than a     ``top_startup_*``,
+       far below its target, and UV and the fast path armed                   band or a phase is limited, and the ramp ends only with the  ``top_skip_soft_start``
+                                                                              output inside the band
+SR9    A 0.9 V pre-bias latches OV before the start                 high      OV restarts in OFF and uses the pre-bias level plus 10 mV,   ``top_startup_*_0v9``,
+                                                                              capped at 510, until CLOSED                                  ``protect``
+SR10   A pre-bias above Vref under heavy load reaches the setpoint  medium    Hand-over at the first sample inside the window, with the    ``top_startup_8ph_0v9``
+       with no inductor current                                               continuing-duty preset above Vref, so the loop builds
+                                                                              current on the way down
+SR11   A short rail stop left stale state and a non-zero duty       medium    An interrupted update gives D = 0 and writes nothing, and    ``comp``,
+                                                                              OFF clears the state even after the loop has moved to WAIT   ``model_ref``,
+                                                                                                                                           ``top_rail_sample``
+SR12   Phases in WAIT and OFF drove LOW and sank a pre-biased       medium    Diode emulation in every state but CLOSED                    ``top_startup_*_0v9``,
+       output                                                                                                                              ``dpwm``
+SR13   VREF written during soft start, and a preset from the        medium    The hand-over needs a valid reciprocal, VREF must not        ``model_ref``
+       filtered error that lags the sample                                    change in soft start, and the presets take the raw sample
+SR14   Soft start could hang (SS_STEP zero, a target that holds     medium    SS_STEP zero acts as one, tstep is at least one, and the     ``model_ref``,
+       forever, an output held above the window)                              rail cause SS_TIMEOUT stops a soft start that does not end   ``protect``
+                                                                              in time
+SR15   With DUTY_MIN zero the integrator never froze low, so it     medium    An update is low when onepu is zero or less or, in skip      ``top_random_11``,
+       wound down at no load in skip mode                                     mode, when every pulse would be skipped                      ``top_random_12``,
+                                                                                                                                           ``top_light_skip_*``
+SR16   A truncation freeze on any phase held the integrator while   medium    T is set only when every full-weight phase is limited        ``top_count_change_oc``
+       one phase sat at a low limit and the others could take the
+       load
+SR17   The precision bound did not hold for every coefficient set   low       The bound is stated for the recursion's impulse-response     ``comp``
+                                                                              sum, and the comp bench measures u and D against the twin
+SR18   The 1 A sink limit cannot hold in forced conduction at       low       The limit applies to an output held above its target, with   ``top_startup_*``
+       light load                                                             diode emulation in soft start
+DP1    A phase that misses its period start integrates the slot     high      The integration of a phase holds from an offset that starts  ``dpwm``
+       bias error with nothing to close the loop and winds up                 no period until its next period start
+DP2    The slot bias correction shifted the common duty for up to   medium    Only the difference from the mean of the switching slots is  ``dpwm``,
+       a period after each duty step                                          integrated                                                   ``top_spread_nobal``
+DP3    Stale latched duties after the fast path, after a clear and  medium    The integration holds in each case until the phase's next    ``dpwm``,
+       in ramp-in or ramp-out wound the correction                            period start, and in RAMP_IN and RAMP_OUT                    ``top_hint_rampout``
+R6     A count that a hint kept above N_CFG fell one phase a        medium    The count falls to the configured limit at once, and the     ``top_random_2``,
+       DWELL, and N_MIN above the usable count had no defined                 usable count bounds N_MIN                                    ``top_random_4``,
+       outcome                                                                                                                             ``top_random_1``
+=====  ===========================================================  ========  ===========================================================  ==================================
