@@ -245,8 +245,8 @@ integrator freezes in any of these cases:
 An update is high when its Draw exceeds DUTY_MAX or its u is at the positive
 limit 2^23 - 1. It is low when its Draw is below DUTY_MIN, when its onepu is
 zero or less (section 5.4), or when skip mode is on (section 9.3) and
-``Draw * PERIOD < MIN_ON << 16``, so that every pulse would be skipped and a
-lower u would have no effect. The flags of update n stand through any
+``Draw * PERIOD < max(MIN_ON - 1, 0) << 16``, so that even with the dither
+carry every pulse would be skipped and a lower u would have no effect. The flags of update n stand through any
 re-initialization at its end, the hand-over preset clears them, and OFF clears
 them.
 
@@ -381,7 +381,11 @@ CLOSED.
 The duty of a lightly loaded phase in diode emulation is lower than the duty
 of continuous conduction, so when SKIP_EN is clear the last closed-ramp update
 is followed by a second preset that raises u to the measured output where it
-is lower.
+is lower. While the target climbs, P carries a share of u that belongs to the
+ramp rate, and it would leave with the ramp. The last closed-ramp update
+therefore also re-initializes the loop as a bank change does (section 5.8),
+with the u'[n] of the second preset, whatever SKIP_EN says, so that the
+integrator takes over the operating point.
 
 ``I[n] = sat((um[n] << 12) - (P[n] << 4), 36)`` when um[n] > u[n]
 
