@@ -400,9 +400,13 @@ at its end. Updates in OFF, WAIT and SS_OPEN report zero for both.
 SS_STEP is u16, and zero acts as one, in the ramp and in tstep.
 
 Soft start must end in time. The compensator counts the accepted samples from
-the cycle the loop leaves OFF. When the count reaches SS_TIMEOUT x 256 while
-the loop is not CLOSED, it raises ``o_ss_timeout`` for one cycle, and
-protection latches the rail cause SS_TIMEOUT (section 11.2). An SS_TIMEOUT of
+the cycle the loop leaves OFF, the sample of the last closed-ramp update
+included. When a sample accepted outside OFF and CLOSED brings the count to
+exactly SS_TIMEOUT x 256, it raises ``o_ss_timeout`` for one cycle, the cycle
+after the accept, and protection latches the rail cause SS_TIMEOUT (section
+11.2). SS_TIMEOUT is read in each accept cycle, so a value written below the
+present count takes effect at the next soft start. PERIOD and MIN_ON in the
+low flag of section 5.3 are the register values of the accept cycle. An SS_TIMEOUT of
 zero never times out. The reset value, 64, allows 16,384 updates (1.64 ms),
 which covers the ramp at the reset SS_STEP, the wake of the slowest stage and
 the discharge of a 0.9 V pre-bias by a light load. An output that another
