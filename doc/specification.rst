@@ -569,10 +569,11 @@ the cycle of each period start, skipped periods included.
 -----------------------
 
 Each phase latches its on-count at its period start. The count is computed
-ahead through one shared multiplier from a duty and trim that are at most 16
-cycles old.
+ahead through one shared multiplier from a duty, slot bias correction c
+(section 9.8) and trim that are at most 16 cycles old, the duty and c being
+taken in the same cycle.
 
-``Dp = clamp(D + trim, 0, 65535)``
+``Dp = clamp(D + c + trim, 0, 65535)``
 
 ``prod = Dp * P``, ``base = prod >> 16``, ``frac = prod & 0xFFFF``
 
@@ -641,6 +642,46 @@ The outputs come straight from flops. The conditions act in this order.
 
 No HIGH pulse is shorter than MIN_ON counts unless its drive was withdrawn, and
 no phase goes HIGH less than MIN_OFF counts after it left HIGH.
+
+9.8 Slot bias correction
+------------------------
+
+The error ADC runs at its own rate, which is in general not a multiple of the
+ripple frequency N / P. The sampled output ripple then aliases to a tone that
+is locked to the master period, and the compensator passes it to the duty.
+Because every slot takes its duty at its own point of the master period, each
+slot would otherwise see its own mean of that tone. With N = 8, P = 360 and an
+ADC every 36 ticks the tone has a period of P / 2, and the slots took mean
+duties up to 33 LSB apart from the mean. One duty LSB moves a phase current by
+Vin / (65536 x DCR), 0.37 A at 12 V and 0.5 mOhm, so that offset alone spread
+the phase currents by 85 % at 120 A. The correction gives every switching
+slot the same long-run mean Dp. It leaves the common duty to the voltage loop
+and adds no delay to the path from the error sample to the on-count.
+
+Each phase has an accumulator acc (s23, reset to zero). In every cycle in
+which the loop is CLOSED and the phase is in the switching set of the master
+period, the accumulator is updated as follows.
+
+``acc = sat(acc + h * (Dh - D - trim) - m, 23)``
+
+Dh is the Dp that the phase latched at its last period start, D is the duty
+register and trim is the present trim of the phase, all taken in that cycle.
+h is one, and zero while ``i_fast`` is high or Dh is 0 or 65535. m is zero
+except at master count 4, where it is the mean of the accumulators of the
+switching phases at master count 2.
+
+``m = (sum * RCP[N] + 2^15) >>> 16``, with RCP of section 8.6
+
+The accumulator is cleared while the loop is not CLOSED, while the phase is
+not switching, and at every wrap that changes N, P, the membership of the
+phase or its slot. The correction is
+
+``c = -rnd(acc, 12)``
+
+which lies in [-1024, 1024]. The time constant is 2^12 ticks (11.4 us). The
+loop gain per period is P / 4096, at most 0.22, so the correction settles
+without overshoot. The mean removal keeps the accumulators of the switching
+phases summing to nearly zero, so the corrections do not shift the common duty.
 
 10 Hint Scheduler
 =================

@@ -37,6 +37,13 @@ module mrm_dpwm
   // on-count used at or after the wrap is already computed with it
   localparam int PERIOD_LEAD = 32;
 
+  // Slot bias integrator, time constant 2^BIAS_SHIFT cycles
+  localparam int BIAS_SHIFT = 12;
+  localparam int BIAS_CORR_W = 12;
+  localparam int BIAS_ACC_W = BIAS_SHIFT + BIAS_CORR_W - 1;
+  localparam int BIAS_IN_W = DUTY_W + 2;
+  localparam int RCP_W = 17;
+
   localparam int PROD_W = DUTY_W + PERIOD_W;
   localparam int NUM_W = 14;
   localparam int OFFSET_PROD_W = NUM_W + SLOT_RCP_W;
@@ -185,7 +192,10 @@ module mrm_dpwm
   // ---------------------------------------------------------------------------
   // Duty register and shared on-count multiplier
   // ---------------------------------------------------------------------------
+  typedef logic signed [BIAS_CORR_W-1:0] bias_corr_t;
+
   duty_t                      duty_r;
+  bias_corr_t  [     NPH-1:0] bias_corr;
   logic        [PH_IDX_W-1:0] turn_r;
   logic signed [  DUTY_W+1:0] dp_sum;
   duty_t                      dp_clamp;
@@ -197,7 +207,9 @@ module mrm_dpwm
   period_t                    prod_period_r;
   logic        [PH_IDX_W-1:0] prod_phase_r;
 
-  assign dp_sum = $signed({2'b00, duty_r}) + (DUTY_W + 2)'(i_trim[turn_r]);
+  assign dp_sum = $signed(
+      {2'b00, duty_r}
+  ) + (DUTY_W + 2)'(i_trim[turn_r]) + (DUTY_W + 2)'(bias_corr[turn_r]);
 
   always_comb begin
     if (dp_sum[DUTY_W+1]) begin
@@ -233,6 +245,116 @@ module mrm_dpwm
       prod_period_r <= mul_period_r;
       prod_phase_r  <= mul_phase_r;
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot bias correction
+  // ---------------------------------------------------------------------------
+  // Each slot takes the duty at its own point of the master period, so an
+  // error ripple that the sampling aliases onto the master period gives every
+  // slot its own mean Dp. The integral of the held Dp less the duty and trim
+  // is fed back into Dp, and its mean over the switching slots is removed once
+  // a period, so every slot gets one mean Dp and the common duty stays with
+  // the voltage loop.
+  typedef logic signed [BIAS_ACC_W-1:0] bias_acc_t;
+  typedef logic signed [BIAS_IN_W-1:0] bias_in_t;
+  typedef logic signed [BIAS_ACC_W+2:0] bias_total_t;
+  typedef logic signed [BIAS_ACC_W+RCP_W+3:0] bias_prod_t;
+
+  localparam bias_acc_t BIAS_ACC_MAX = {1'b0, {(BIAS_ACC_W - 1) {1'b1}}};
+  localparam bias_acc_t BIAS_ACC_MIN = {1'b1, {(BIAS_ACC_W - 1) {1'b0}}};
+  localparam period_t BIAS_SUM_AT = period_t'(2);
+  localparam period_t BIAS_MEAN_AT = period_t'(3);
+  localparam period_t BIAS_REMOVE_AT = period_t'(4);
+
+  function automatic logic [RCP_W-1:0] count_rcp(input logic [PH_CNT_W-1:0] n);
+    case (n)
+      4'd1:    count_rcp = 17'd65536;
+      4'd2:    count_rcp = 17'd32768;
+      4'd3:    count_rcp = 17'd21845;
+      4'd4:    count_rcp = 17'd16384;
+      4'd5:    count_rcp = 17'd13107;
+      4'd6:    count_rcp = 17'd10923;
+      4'd7:    count_rcp = 17'd9362;
+      4'd8:    count_rcp = 17'd8192;
+      default: count_rcp = '0;
+    endcase
+  endfunction
+
+  duty_t       [NPH-1:0] chan_dp;
+  bias_acc_t   [NPH-1:0] bias_acc_r;
+  bias_total_t           bias_total;
+  bias_total_t           bias_total_r;
+  bias_prod_t            bias_prod;
+  bias_acc_t             bias_mean_r;
+  logic                  respace;
+  logic                  bias_run;
+
+  assign respace  = last_r && ((i_n_switching != n_act_r) || (period_ahead_r != period_r));
+  assign bias_run = (i_loop_state == LOOP_CLOSED) && !i_fast;
+
+  always_comb begin
+    bias_total = '0;
+    for (int p = 0; p < NPH; p++) begin
+      if (switch_r[p]) begin
+        bias_total = bias_total + bias_total_t'(bias_acc_r[p]);
+      end
+    end
+  end
+
+  assign bias_prod = bias_prod_t'(bias_total_r) * $signed(
+      {1'b0, count_rcp(n_act_r)}
+  ) + bias_prod_t'(1 <<< (RCP_SHIFT - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bias_acc_r   <= '0;
+      bias_total_r <= '0;
+      bias_mean_r  <= '0;
+    end else begin
+      // Mean of the switching slots
+      if (master_cnt_r == BIAS_SUM_AT) begin
+        bias_total_r <= bias_total;
+      end
+      if (master_cnt_r == BIAS_MEAN_AT) begin
+        bias_mean_r <= bias_acc_t'(bias_prod >>> RCP_SHIFT);
+      end
+
+      // Integrate, remove the mean, or clear
+      for (int p = 0; p < NPH; p++) begin
+        logic                         moved;
+        logic                         hold;
+        bias_in_t                     held_error;
+        logic signed [BIAS_ACC_W+1:0] bias_sum;
+        moved = respace || (last_r && ((i_switching[p] != switch_r[p]) || (i_slot[p] != slot_r[p])));
+        hold = !bias_run || (chan_dp[p] == '0) || (chan_dp[p] == '1);
+        held_error = $signed({2'b00, chan_dp[p]}) - $signed({2'b00, duty_r}) -
+            BIAS_IN_W'(i_trim[p]);
+        bias_sum = (BIAS_ACC_W + 2)'(bias_acc_r[p]);
+        if (!hold) begin
+          bias_sum = bias_sum + (BIAS_ACC_W + 2)'(held_error);
+        end
+        if (master_cnt_r == BIAS_REMOVE_AT) begin
+          bias_sum = bias_sum - (BIAS_ACC_W + 2)'(bias_mean_r);
+        end
+        if (moved || !switch_r[p] || (i_loop_state != LOOP_CLOSED)) begin
+          bias_acc_r[p] <= '0;
+        end else if (bias_sum > (BIAS_ACC_W + 2)'(BIAS_ACC_MAX)) begin
+          bias_acc_r[p] <= BIAS_ACC_MAX;
+        end else if (bias_sum < (BIAS_ACC_W + 2)'(BIAS_ACC_MIN)) begin
+          bias_acc_r[p] <= BIAS_ACC_MIN;
+        end else begin
+          bias_acc_r[p] <= bias_acc_t'(bias_sum);
+        end
+      end
+    end
+  end
+
+  // Correction -rnd(acc, BIAS_SHIFT)
+  for (genvar p = 0; p < NPH; p++) begin : g_bias
+    logic signed [BIAS_ACC_W:0] bias_round;
+    assign bias_round   = (BIAS_ACC_W + 1)'(bias_acc_r[p]) + (BIAS_ACC_W + 1)'(1 <<< (BIAS_SHIFT - 1));
+    assign bias_corr[p] = -bias_corr_t'(bias_round >>> BIAS_SHIFT);
   end
 
   // Limits for both values of the dither carry
@@ -293,7 +415,8 @@ module mrm_dpwm
         .i_zc              (i_zc[p]),
         .o_pwm             (o_pwm[p]),
         .o_period_start    (o_period_start[p]),
-        .o_truncated       (o_truncated[p])
+        .o_truncated       (o_truncated[p]),
+        .o_dp              (chan_dp[p])
     );
   end
 
@@ -319,6 +442,12 @@ module mrm_dpwm
   a_offsets_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (master_cnt_r == period_t'(PERIOD_MIN / NPH - 2)) |-> !seq_busy_r && !prod_valid_r);
+
+  for (genvar p = 0; p < NPH; p++) begin : g_bias_check
+    a_bias_cleared :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !switch_r[p] || (i_loop_state != LOOP_CLOSED) |=> (bias_acc_r[p] == '0));
+  end
 
   for (genvar j = 1; j < NPH; j++) begin : g_offset_check
     a_offset_order :

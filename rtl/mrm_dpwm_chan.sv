@@ -33,7 +33,8 @@ module mrm_dpwm_chan
     // Outputs
     output pwm_e                 o_pwm,
     output logic                 o_period_start,
-    output logic                 o_truncated
+    output logic                 o_truncated,
+    output duty_t                o_dp
 );
 
   localparam int ELAPSED_W = PERIOD_W + 1;
@@ -246,6 +247,7 @@ module mrm_dpwm_chan
   assign o_pwm          = pwm_r;
   assign o_period_start = start_r;
   assign o_truncated    = truncated_r;
+  assign o_dp           = dp_r;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -37,6 +37,10 @@ module mrm_dpwm_checker
   localparam int LAT_OC_MAX = 5;
   localparam int HIST = 18;
 
+  // Slot bias correction, Block Specification section 9.8
+  localparam int BIAS_SHIFT = 12;
+  localparam longint BIAS_ACC_LIM = longint'(1) << 22;
+
   // Statistics for the tests
   int unsigned offsets_checked = 0;
   int unsigned oncounts_checked = 0;
@@ -52,23 +56,29 @@ module mrm_dpwm_checker
   // ---------------------------------------------------------------------------
   // DPWM internals
   // ---------------------------------------------------------------------------
-  int   dp_now     [NPH];
-  int   on_now     [NPH];
-  int   acc_now    [NPH];
-  logic skip_now   [NPH];
+  int   dp_now           [NPH];
+  int   on_now           [NPH];
+  int   acc_now          [NPH];
+  logic skip_now         [NPH];
   int   master_now;
   int   period_now;
   int   n_act_now;
+  int   period_ahead_now;
+  logic member_now       [NPH];
+  int   slot_now         [NPH];
 
   assign master_now = int'(u_dpwm.master_cnt_r);
   assign period_now = int'(u_dpwm.period_r);
-  assign n_act_now  = int'(u_dpwm.n_act_r);
+  assign n_act_now = int'(u_dpwm.n_act_r);
+  assign period_ahead_now = int'(u_dpwm.period_ahead_r);
 
   for (genvar gp = 0; gp < NPH; gp++) begin : g_tap
-    assign dp_now[gp]   = int'(u_dpwm.g_chan[gp].u_chan.dp_r);
-    assign on_now[gp]   = int'(u_dpwm.g_chan[gp].u_chan.on_count_r);
-    assign acc_now[gp]  = int'(u_dpwm.g_chan[gp].u_chan.dither_acc_r);
+    assign dp_now[gp] = int'(u_dpwm.g_chan[gp].u_chan.dp_r);
+    assign on_now[gp] = int'(u_dpwm.g_chan[gp].u_chan.on_count_r);
+    assign acc_now[gp] = int'(u_dpwm.g_chan[gp].u_chan.dither_acc_r);
     assign skip_now[gp] = u_dpwm.g_chan[gp].u_chan.skip_r;
+    assign member_now[gp] = u_dpwm.switch_r[gp];
+    assign slot_now[gp] = int'(u_dpwm.slot_r[gp]);
   end
 
   function automatic int slot_offset(input int j, input int period, input int n);
@@ -230,6 +240,8 @@ module mrm_dpwm_checker
   int     trim_hist    [ NPH] [HIST];
   bit     skip_hist    [HIST];
   int     dp_hist      [ NPH] [HIST];
+  int     corr_hist    [ NPH] [HIST];
+  longint bias_acc_r   [ NPH];
   int     chan_acc_r   [ NPH];
   bit     forced_prev_r[ NPH];
   longint last_start_r [ NPH];
@@ -248,6 +260,50 @@ module mrm_dpwm_checker
   function automatic int clamp_dp(input int value);
     return (value < 0) ? 0 : (value > 65535) ? 65535 : value;
   endfunction
+
+  // Floor of a quotient by a power of two, for either sign
+  function automatic longint floor_shift(input longint value, input int shift);
+    return (value >= 0) ? (value >> shift) : -((-value + (longint'(1) << shift) - 1) >> shift);
+  endfunction
+
+  function automatic int bias_corr(input longint acc);
+    return -int'(floor_shift(acc + (longint'(1) << (BIAS_SHIFT - 1)), BIAS_SHIFT));
+  endfunction
+
+  function automatic longint count_rcp(input int n);
+    return (n >= 1 && n <= NPH) ? longint'((65536 + n / 2) / n) : 0;
+  endfunction
+
+  // One cycle of the slot bias integrator from the values of this cycle. The
+  // mean of the switching slots is summed at master count 2 and removed at 4.
+  longint bias_total_r;
+  longint bias_mean_r;
+
+  task automatic bias_step();
+    bit last;
+    bit moved;
+    longint sum;
+    longint mean;
+    last = (master_now == period_now - 1);
+    mean = bias_mean_r;
+    if (master_now == 2) begin
+      bias_total_r = 0;
+      for (int p = 0; p < NPH; p++) if (member_now[p]) bias_total_r += bias_acc_r[p];
+    end
+    if (master_now == 3) bias_mean_r = floor_shift(bias_total_r * count_rcp(n_act_now) + 32768, 16);
+    for (int p = 0; p < NPH; p++) begin
+      moved = last && ((int'(i_n_switching) != n_act_now) || (period_ahead_now != period_now) ||
+                       (i_switching[p] != member_now[p]) || (int'(i_slot[p]) != slot_now[p]));
+      sum = bias_acc_r[p];
+      if (i_loop_state == LOOP_CLOSED && !i_fast && dp_now[p] != 0 && dp_now[p] != 65535)
+        sum += longint'(dp_now[p]) - longint'(duty_reg_r) - longint'(i_trim[p]);
+      if (master_now == 4) sum -= mean;
+      if (sum > BIAS_ACC_LIM - 1) sum = BIAS_ACC_LIM - 1;
+      if (sum < -BIAS_ACC_LIM) sum = -BIAS_ACC_LIM;
+      if (moved || !member_now[p] || i_loop_state != LOOP_CLOSED) sum = 0;
+      bias_acc_r[p] = sum;
+    end
+  endtask
 
   always @(posedge i_clk) begin : dpwm_model
     longint c;
@@ -274,7 +330,11 @@ module mrm_dpwm_checker
         for (int k = 0; k < HIST; k++) begin
           trim_hist[p][k] = 0;
           dp_hist[p][k]   = 0;
+          corr_hist[p][k] = 0;
         end
+        bias_acc_r[p]    = 0;
+        bias_total_r     = 0;
+        bias_mean_r      = 0;
         chan_acc_r[p]    = 0;
         forced_prev_r[p] = 0;
         last_start_r[p]  = -1;
@@ -288,11 +348,18 @@ module mrm_dpwm_checker
       for (int k = HIST - 1; k > 0; k--) begin
         duty_hist[k] = duty_hist[k-1];
         skip_hist[k] = skip_hist[k-1];
-        for (int p = 0; p < NPH; p++) trim_hist[p][k] = trim_hist[p][k-1];
+        for (int p = 0; p < NPH; p++) begin
+          trim_hist[p][k] = trim_hist[p][k-1];
+          corr_hist[p][k] = corr_hist[p][k-1];
+        end
       end
       duty_hist[0] = duty_reg_r;
       skip_hist[0] = skip_mode_now();
-      for (int p = 0; p < NPH; p++) trim_hist[p][0] = int'(i_trim[p]);
+      for (int p = 0; p < NPH; p++) begin
+        trim_hist[p][0] = int'(i_trim[p]);
+        corr_hist[p][0] = bias_corr(bias_acc_r[p]);
+      end
+      bias_step();
       if (i_duty_valid) duty_reg_r = int'(i_duty);
 
       // Period register and count latched at the wrap
@@ -358,16 +425,18 @@ module mrm_dpwm_checker
                   i_ss_skip || !i_phase_en[p];
         if (disturb) disturbed_r[p] = 1;
 
-        // dp from a recent duty and trim
+        // dp from a recent duty, bias correction and trim
         if (dp_now[p] != dp_hist[p][0]) begin
           found = 0;
           for (int i = 0; i < HIST && !found; i++)
           for (int j = 0; j < HIST && !found; j++)
-          if (clamp_dp(duty_hist[i] + trim_hist[p][j]) == dp_now[p]) found = 1;
-          check(
-              found, $sformatf(
-              "phase %0d dp %0d matches no duty and trim of the last %0d cycles", p, dp_now[p], HIST
-              ));
+          if (clamp_dp(duty_hist[i] + corr_hist[p][i] + trim_hist[p][j]) == dp_now[p]) found = 1;
+          check(found, $sformatf(
+                "phase %0d dp %0d matches no duty, correction and trim of the last %0d cycles",
+                p,
+                dp_now[p],
+                HIST
+                ));
         end
         for (int k = HIST - 1; k > 0; k--) dp_hist[p][k] = dp_hist[p][k-1];
         dp_hist[p][0] = dp_now[p];

@@ -14,6 +14,11 @@ module tb_dpwm;
   localparam int LONG_AGO = 1 << 20;
   localparam int REPORT_MAX = 10;
 
+  // Slot bias correction, Block Specification section 9.8
+  localparam int BIAS_SHIFT = 12;
+  localparam longint BIAS_ACC_LIM = longint'(1) << 22;
+  localparam int BIAS_TOL = 3;
+
   // ---------------------------------------------------------------------------
   // Checks and coverage items
   // ---------------------------------------------------------------------------
@@ -40,6 +45,7 @@ module tb_dpwm;
     E_SKIP_LOW,
     E_EARLY_TRI,
     E_FAST_RISE,
+    E_BIAS,
     E_N
   } check_e;
 
@@ -65,6 +71,7 @@ module tb_dpwm;
     C_FAST_END,
     C_WITHDRAWN,
     C_FORCE_LOW,
+    C_BIAS,
     C_N
   } cover_e;
 
@@ -90,7 +97,8 @@ module tb_dpwm;
       "high after overcurrent",
       "skip-mode low",
       "early tri",
-      "fast rise"
+      "fast rise",
+      "slot bias"
   };
 
   string cover_name[C_N] = '{
@@ -114,7 +122,8 @@ module tb_dpwm;
       "fast blocked after truncation",
       "fast ends",
       "withdrawn pulses",
-      "forced low"
+      "forced low",
+      "bias corrections"
   };
 
   int err_count[E_N];
@@ -223,6 +232,15 @@ module tb_dpwm;
 
   function automatic int clamp_period(int v);
     return min_int(max_int(v, PERIOD_MIN), PERIOD_MAX);
+  endfunction
+
+  // Floor of a quotient by a power of two, for either sign
+  function automatic longint floor_shift(longint value, int shift);
+    return (value >= 0) ? (value >> shift) : -((-value + (longint'(1) << shift) - 1) >> shift);
+  endfunction
+
+  function automatic int bias_corr(longint acc);
+    return -int'(floor_shift(acc + (longint'(1) << (BIAS_SHIFT - 1)), BIAS_SHIFT));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -617,22 +635,95 @@ module tb_dpwm;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Slot bias model, and the values of the previous cycle that it integrates
+  // ---------------------------------------------------------------------------
+  longint m_bias       [NPH];
+  longint m_bias_total;
+  longint m_bias_mean;
+  int     b_dp         [NPH];
+  int     b_trim       [NPH];
+  int     b_dreg;
+  int     b_cnt;
+  int     b_n;
+  logic   b_closed;
+  logic   b_fast;
+
+  task automatic bias_reset();
+    m_bias_total = 0;
+    m_bias_mean  = 0;
+    b_dreg       = 0;
+    b_cnt        = 0;
+    b_n          = 0;
+    b_closed     = 1'b0;
+    b_fast       = 1'b0;
+    for (int p = 0; p < NPH; p++) begin
+      m_bias[p] = 0;
+      b_dp[p]   = 0;
+      b_trim[p] = 0;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Checker, one step per cycle between clock edges
   // ---------------------------------------------------------------------------
   always @(negedge clk) begin
     logic member_prev[NPH];
+    int slot_prev[NPH];
+    int per_prev;
+    int n_prev;
+    bit moved;
+    longint sum;
+    longint mean;
     cyc++;
     if (!q_rst_n) begin
       model_reset();
+      bias_reset();
     end else begin
+      per_prev = m_per;
+      n_prev   = m_n;
+      for (int p = 0; p < NPH; p++) slot_prev[p] = m_slot[p];
       step_master(member_prev);
       for (int p = 0; p < NPH; p++) begin
         step_phase(p, member_prev[p]);
         check_waveform(p, member_prev[p]);
       end
+
+      // Slot bias integrator, from the values of the previous cycle. The mean
+      // of the switching slots is summed at master count 2 and removed at 4.
+      mean = m_bias_mean;
+      if (b_cnt == 2) begin
+        m_bias_total = 0;
+        for (int p = 0; p < NPH; p++) if (member_prev[p]) m_bias_total += m_bias[p];
+      end
+      if (b_cnt == 3) begin
+        m_bias_mean = (b_n >= 1) ?
+            floor_shift(m_bias_total * longint'((65536 + b_n / 2) / b_n) + 32768, 16) : 0;
+      end
+      for (int p = 0; p < NPH; p++) begin
+        moved = (m_per != per_prev) || (m_n != n_prev) || (m_member[p] != member_prev[p]) ||
+                (m_slot[p] != slot_prev[p]);
+        sum = m_bias[p];
+        if (b_closed && !b_fast && b_dp[p] != 0 && b_dp[p] != 65535)
+          sum += longint'(b_dp[p] - b_dreg - b_trim[p]);
+        if (b_cnt == 4) sum -= mean;
+        sum = (sum > BIAS_ACC_LIM - 1) ? BIAS_ACC_LIM - 1 : (sum < -BIAS_ACC_LIM) ? -BIAS_ACC_LIM : sum;
+        if (moved || !member_prev[p] || !b_closed) sum = 0;
+        m_bias[p] = sum;
+        if (bias_corr(m_bias[p]) != 0) cover_count[C_BIAS]++;
+      end
       if (q_duty_valid) m_dreg = int'(q_duty);
     end
-    for (int p = 0; p < NPH; p++) cand[cyc%HIST][p] = rst_n ? clamp_dp(m_dreg, int'(trim[p])) : 0;
+    for (int p = 0; p < NPH; p++)
+    cand[cyc%HIST][p] = rst_n ? clamp_dp(m_dreg + bias_corr(m_bias[p]), int'(trim[p])) : 0;
+    for (int p = 0; p < NPH; p++) begin
+      b_dp[p]   = int'(tap_dp[p]);
+      b_trim[p] = int'(trim[p]);
+    end
+    b_dreg        = m_dreg;
+    b_cnt         = m_cnt;
+    b_n           = m_n;
+    b_closed      = (loop_state == LOOP_CLOSED);
+    b_fast        = fast;
 
     q_rst_n       = rst_n;
     q_cfg         = cfg;
@@ -672,6 +763,13 @@ module tb_dpwm;
   int k_ss_toggle;
   int k_skip_toggle;
   int k_mode_ss;
+  int k_pattern;
+  int k_full_set;
+  int k_bias_warm;
+
+  // Duty offsets of a ripple alias at half the master period
+  int pattern         [  5] = '{33, 0, -11, 6, 39};
+  int pattern_step;
 
   int drop_left       [NPH];
   int oc_left         [NPH];
@@ -687,7 +785,8 @@ module tb_dpwm;
     logic [NPH-1:0] set;
     int rank;
     set = NPH'($urandom);
-    if (chance(k_empty_set)) set = '0;
+    if (k_full_set != 0) set = '1;
+    else if (chance(k_empty_set)) set = '0;
     else if (set == '0) set[$urandom_range(NPH-1)] = 1'b1;
     rank = 0;
     for (int p = 0; p < NPH; p++) begin
@@ -705,6 +804,10 @@ module tb_dpwm;
     if (duty_timer == 0) begin
       duty_valid = 1'b1;
       duty       = duty_t'($urandom_range(k_duty_max, k_duty_min));
+      if (k_pattern != 0) begin
+        duty = duty_t'(int'(duty) + pattern[pattern_step]);
+        pattern_step = (pattern_step + 1) % 5;
+      end
       duty_timer = 35;
     end else begin
       duty_timer--;
@@ -770,6 +873,68 @@ module tb_dpwm;
     k_ss_toggle     = 0;
     k_skip_toggle   = 0;
     k_mode_ss       = 0;
+    k_pattern       = 0;
+    k_full_set      = 0;
+    k_bias_warm     = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Mean Dp of every phase
+  // ---------------------------------------------------------------------------
+  logic   bias_window;
+  longint bias_starts [NPH];
+  longint bias_dp_sum [NPH];
+  longint bias_raw_sum[NPH];
+
+  always @(negedge clk) begin
+    if (bias_window && rst_n) begin
+      for (int p = 0; p < NPH; p++) begin
+        if (period_start[p]) begin
+          bias_starts[p]++;
+          bias_dp_sum[p] += longint'(tap_dp[p]);
+          bias_raw_sum[p] += longint'(m_dreg);
+        end
+      end
+    end
+  end
+
+  // Every slot's mean Dp must sit at the mean over the slots, which the
+  // correction must not move. The duty at the starts must differ by slot, or
+  // the case proves nothing.
+  task automatic check_bias();
+    real dp_mean  [NPH];
+    real raw_mean [NPH];
+    real dp_all;
+    real raw_all;
+    real raw_low;
+    real raw_high;
+    dp_all   = 0.0;
+    raw_all  = 0.0;
+    raw_low  = 65536.0;
+    raw_high = -1.0;
+    for (int p = 0; p < NPH; p++) begin
+      if (bias_starts[p] == 0) begin
+        fail(E_BIAS, p, "no period start in the measurement window");
+        return;
+      end
+      dp_mean[p]  = real'(bias_dp_sum[p]) / real'(bias_starts[p]);
+      raw_mean[p] = real'(bias_raw_sum[p]) / real'(bias_starts[p]);
+      dp_all += dp_mean[p] / NPH;
+      raw_all += raw_mean[p] / NPH;
+      raw_low  = (raw_mean[p] < raw_low) ? raw_mean[p] : raw_low;
+      raw_high = (raw_mean[p] > raw_high) ? raw_mean[p] : raw_high;
+    end
+    for (int p = 0; p < NPH; p++) begin
+      $display("  phase %0d: mean Dp %.2f, duty at its starts %.2f", p, dp_mean[p], raw_mean[p]);
+      if ((dp_mean[p] - dp_all > BIAS_TOL) || (dp_all - dp_mean[p] > BIAS_TOL))
+        fail(E_BIAS, p, $sformatf("mean Dp %.2f, mean over the slots %.2f", dp_mean[p], dp_all));
+    end
+    if ((dp_all - raw_all > BIAS_TOL) || (raw_all - dp_all > BIAS_TOL))
+      fail(E_BIAS, 0, $sformatf(
+           "mean Dp over the slots %.2f, duty at the starts %.2f", dp_all, raw_all));
+    if (raw_high - raw_low < 20.0)
+      fail(E_BIAS, 0, $sformatf("stimulus: duty at the starts spreads only %.2f", raw_high - raw_low
+           ));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -783,26 +948,31 @@ module tb_dpwm;
     for (int c = 0; c < E_N; c++) err_count[c] = 0;
     for (int c = 0; c < C_N; c++) cover_count[c] = 0;
 
-    rst_n       = 1'b0;
-    cfg         = '0;
-    cfg.period  = per;
-    cfg.min_on  = MINT_W'(min_on);
-    cfg.min_off = MINT_W'(min_off);
-    cfg.skip_en = skip_en;
-    duty_valid  = 1'b0;
-    duty        = '0;
-    fast        = 1'b0;
-    ss_skip     = 1'b0;
-    loop_state  = LOOP_CLOSED;
-    drive_ok    = '1;
-    truncate    = '0;
-    oc_hold     = '0;
-    force_low   = '0;
-    zc          = '0;
-    trim        = '0;
-    fast_left   = 0;
-    duty_timer  = 0;
+    rst_n        = 1'b0;
+    cfg          = '0;
+    cfg.period   = per;
+    cfg.min_on   = MINT_W'(min_on);
+    cfg.min_off  = MINT_W'(min_off);
+    cfg.skip_en  = skip_en;
+    duty_valid   = 1'b0;
+    duty         = '0;
+    fast         = 1'b0;
+    ss_skip      = 1'b0;
+    loop_state   = LOOP_CLOSED;
+    drive_ok     = '1;
+    truncate     = '0;
+    oc_hold      = '0;
+    force_low    = '0;
+    zc           = '0;
+    trim         = '0;
+    fast_left    = 0;
+    duty_timer   = 0;
+    pattern_step = 0;
+    bias_window  = 1'b0;
     for (int p = 0; p < NPH; p++) begin
+      bias_starts[p] = 0;
+      bias_dp_sum[p] = 0;
+      bias_raw_sum[p] = 0;
       drop_left[p]  = 0;
       oc_left[p]    = 0;
       force_left[p] = 0;
@@ -814,8 +984,10 @@ module tb_dpwm;
     for (int step = 0; step < cycles; step++) begin
       @(posedge clk);
       #1 drive_inputs(step);
+      bias_window = (k_pattern != 0) && (step >= k_bias_warm);
     end
     repeat (2) @(posedge clk);
+    if (k_pattern != 0) check_bias();
 
     errors = 0;
     for (int c = 0; c < E_N; c++) begin
@@ -933,6 +1105,15 @@ module tb_dpwm;
     k_drop       = 40;
     k_force      = 15;
     run_scenario("drive", seed_cycles, 30, 25, 1'b0, 10'd700, '{C_WITHDRAWN, C_FORCE_LOW, C_START});
+
+    // Duty with a pattern at half the master period, every slot at one mean
+    knobs_quiet();
+    k_duty_max  = 4160;
+    k_duty_min  = 4140;
+    k_pattern   = 1;
+    k_full_set  = 1;
+    k_bias_warm = 4 * (1 << BIAS_SHIFT);
+    run_scenario("slot bias", 16 * (1 << BIAS_SHIFT), 11, 18, 1'b0, 10'd360, '{C_START, C_BIAS});
 
     // Everything at once, truncate and hold not always equal
     knobs_quiet();
