@@ -163,7 +163,7 @@ Offset    Name               Access  Reset       Fields
 0x050     FP_ENTRY           RW      0xFFFF      [15:0] fast-path entry, e units, unsigned
 0x054     FP_EXIT            RW      0           [15:0] fast-path exit, e units, signed
 0x058     FP_SLOPE           RW      0xFFFF      [15:0] fast-path slope, e units, unsigned
-0x05C     FP_TIME            RW      0x00400040  [15:0] FP_MAX_ON, [31:16] FP_HOLDOFF, updates
+0x05C     FP_TIME            RW      0x00400002  [15:0] FP_MAX_ON, [31:16] FP_HOLDOFF, updates
 0x060     EST_CFG            RW      10          [4:0] EST_K (6 to 16)
 0x064     HYST               RW      0           [15:0] shed hysteresis, 1/64 A
 0x068     DWELL              RW      36000       Minimum dwell between add and shed

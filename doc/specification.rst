@@ -338,6 +338,53 @@ Update n + 1 then runs the law with the new coefficients. With a steady e it
 gives P = Pdc and u = u[n]. A bank change and a commit that meet at one
 boundary give one re-initialization with the committed coefficients.
 
+5.9 Fast-path settings
+----------------------
+
+The fast path drives every switching phase HIGH for whole updates (one per
+error sample, 100 ns at a 10 MHz ADC). With N phases the total current then
+rises by N x (Vin - Vout) / L per unit time, about 90 A per update with eight
+phases. The error falls below FP_EXIT only some updates after the current
+has risen, at the third update in the runs below, so FP_MAX_ON is what bounds
+a pulse. The settings below keep one load step to one entry and keep the path quiet in
+steady state. The figures were measured against the plant with eight phases,
+P = 360, Vin = 12 V and a 20 A to 200 A step at 1 A/ns.
+
+==============  ==========================  =====================================================
+Setting         Range                       Reason
+==============  ==========================  =====================================================
+FP_ENTRY        1280 to 3840 (10 to 30      At 960 and below the error that follows a
+                mV), or 0xFFFF for off      fast-path pulse trips it again, and it cycles in
+                                            steady state (7 to 11 entries in 40 us at 2, 5 and
+                                            7.5 mV). At 30 mV the undershoot is 33 mV, against
+                                            21 mV at 10 mV
+FP_EXIT         0 to FP_ENTRY / 2           A negative value waits for an overshoot and tripped
+                                            OV. A value at or above FP_ENTRY leaves at once and
+                                            enters again after the holdoff. 0 is safe only with
+                                            FP_MAX_ON in its range
+FP_MAX_ON       1 to ceil(dI / (N x 11 A))  The late exit leaves FP_MAX_ON as the bound. For a
+                                            180 A step with eight phases, 2 gave 2 mV overshoot,
+                                            4 gave 23 mV, and 64 with FP_EXIT = 0 collapsed the
+                                            output. With 1 a second entry is needed
+FP_HOLDOFF      8 to 64                     The holdoff must cover the recovery of the voltage
+                                            loop after a pulse. With FP_MAX_ON = 2, 8 and 32 gave
+                                            one entry per step. 64 delays the response to a second
+                                            step by 6.4 us
+SLOPE_EN        Set with FP_SLOPE below,    The slope trigger enters one update earlier than the
+                or clear                    level trigger (11 mV undershoot against 26 mV)
+FP_SLOPE        192 to 640 (1.5 to 5 mV     64 trips on noise and cycles. 128 needs a 3-LSB ADC
+                per update)                 step and did not trip in 190 us at 20 A or 100 A, so
+                                            192 keeps one LSB of margin. 1280 enters late
+                                            (21 mV undershoot). A ramp of 100 A/us trips none of
+                                            these
+==============  ==========================  =====================================================
+
+dI is the largest load step that the fast path must carry, and 11 A is
+(Vin - Vout) / L over one update at 12 V. The fast path is off at reset
+(FP_ENTRY and FP_SLOPE at 0xFFFF, SLOPE_EN clear), and FP_MAX_ON resets to 2,
+so that enabling a trigger alone gives a bounded pulse. The fast path carries
+load steps only. A load release is left to the voltage loop.
+
 6 Divider
 =========
 
@@ -528,6 +575,99 @@ change only at a balance update, all together, at most 32 cycles after
 accumulator and trim cleared within two cycles. A truncation in the cycle
 before ``i_share_valid`` counts for that update, and ``i_fast`` is taken in the
 cycle of ``i_share_valid``.
+
+8.7 Balance settings
+--------------------
+
+The balance loop updates once a master period (T = P / 360 MHz). Above
+DCR / (2 pi L), 800 Hz, a trim step integrates into the phase current at
+Vin / (65536 x L), 1.83 A/ms per trim LSB at 12 V. The loop senses the IMON
+average, whose time constant is 8 x 2^AVG_SHIFT ticks (1.42 us at 6). The
+proportional gain sets the crossover and the integral gain sets a zero.
+
+``wc = BAL_KP x Vin / (2^20 x L)`` rad/s (114 x BAL_KP at 12 V)
+
+``wz = BAL_KI / (256 x BAL_KP x T)`` rad/s
+
+The delay of the average, the update and the next period start limits the
+crossover. The ranges below keep a gain margin of at least 2.5 at P = 900 and
+Vin = 13.2 V, and a zero at most a third of the crossover.
+
+==========  =============================  ====================================================
+Setting     Range                          Reason
+==========  =============================  ====================================================
+BAL_KP      256 to 1024, or 0 with         Limit about 6700 at P = 360 and 2900 at P = 900.
+            BAL_KI = 0 (off)               Measured 6144 stable and 8192 oscillating at
+                                           P = 360, 2048 stable and 3072 oscillating at
+                                           P = 900
+BAL_KI      0 to 0.0098 x BAL_KP^2         The zero stays below wc / 3 at P = 360, which is
+                                           the binding period (10240 at BAL_KP = 1024).
+                                           40960 and 65535 at BAL_KP = 1024 stayed stable but
+                                           with two to three times the trim variation. With
+                                           BAL_KP = 0 the loop is an integrator on the phase
+                                           lag and oscillates from about BAL_KI = 2048
+BAL_LIM     32 to 64, or 0 (trims held     A phase at 240 A and 10 % low DCR needs 9 LSB at
+            at zero)                       10.8 V. A trim of BAL_LIM moves a phase by up to
+                                           BAL_LIM x 0.37 A, which bounds what a failed IMON
+                                           can do
+==========  =============================  ====================================================
+
+The loop equalizes the sensed averages, so the average must hold no ripple
+that depends on the slot. Each slot's average is taken at the sharing update,
+at a fixed point of its own ripple, and at AVG_SHIFT = 6 and P = 900 that
+left 11 % spread with the loop running, against 2.9 % at AVG_SHIFT = 8.
+AVG_SHIFT should therefore give 8 x 2^AVG_SHIFT >= 2 P (7 up to P = 512, 8 up
+to P = 900), which lowers the BAL_KP limits by about 10 %. All balance
+registers reset to zero, which is the loop off.
+
+8.8 Phase current spread
+------------------------
+
+With the balance loop off every switching phase has the same mean Dp
+(section 9.8), so the phases share as their DCR allows. In steady state
+
+``Ik = I x (1 / Rk) / sum(1 / Rj)``
+
+The deviation of phase k from the per-phase mean I / N is then
+(1 / Rk) / mean(1 / Rj) - 1. For eight DCRs spaced evenly over +-10 % it lies
+between -9.5 % and +10.6 %. For any eight DCRs within +-10 % it lies between
+-16.3 % and +18.9 %.
+
+The differential current settles with L / DCR, 200 us. After a load step
+from I0 to I the deviation of phase k is
+
+``dk(t) = ((1 / Rk) / mean(1 / Rj) - 1) x (1 + (I0 / I - 1) x exp(-t x DCR / L))``
+
+when the phases had settled at I0, because a step moves every phase by the
+same current at first.
+
+The correction leaves each slot only the duty noise above
+1 / (2 pi x 11.4 us). Taken as white noise sampled once a period, that noise
+gives a phase current error of
+
+``sigma = Vin x sigma_d x sqrt(T x 4096 / (2 x 360 MHz)) / (65536 x L)``
+
+which is 0.16 A for the 36 LSB rms duty noise measured at 120 A and P = 360.
+This is an upper estimate, because most of the duty noise lies well below the
+update rate. Measured after 1 ms at the load with evenly spaced DCRs, the
+difference from the DCR share was 0.04 A rms and 0.12 A at worst over eight
+runs of eight phases. A per-phase allowance of 0.3 A covers both.
+
+The limit below applies with eight phases, P = 360, Vin = 12 V, the balance
+loop off, DCRs spread evenly over +-10 %, the load held for at least 1 ms
+(five time constants) and the currents averaged over at least 100 us.
+
+==========  =====================  ===================
+Load        DCR term               Limit (deviation)
+==========  =====================  ===================
+120 A       +10.6 % / -9.5 %       12.6 %
+240 A       +10.6 % / -9.5 %       11.6 %
+==========  =====================  ===================
+
+The limit is the DCR term plus 0.3 A over the per-phase mean, which is 2.0 %
+of 15 A and 1.0 % of 30 A. With the correction the worst deviation measured
+between 9.9 % and 10.9 % at 120 A and between 10.5 % and 10.8 % at 240 A over
+four seeds. Without it the deviation was 85 % at 120 A.
 
 9 DPWM
 ======

@@ -177,7 +177,7 @@ package mrm_reg_pkg;
   localparam u16_t                RST_FP_ENTRY     = 16'hFFFF;
   localparam s16_t                RST_FP_EXIT      = 16'sd0;
   localparam u16_t                RST_FP_SLOPE     = 16'hFFFF;
-  localparam u16_t                RST_FP_MAX_ON    = 16'd64;
+  localparam u16_t                RST_FP_MAX_ON    = 16'd2;
   localparam u16_t                RST_FP_HOLDOFF   = 16'd64;
   localparam logic [4:0]          RST_EST_K        = 5'd10;
   localparam timer_t              RST_DWELL        = 32'd36000;

@@ -134,7 +134,7 @@
 #define MRM_FP_ENTRY_RESET              0x0000FFFFu
 #define MRM_FP_EXIT_RESET               0x00000000u
 #define MRM_FP_SLOPE_RESET              0x0000FFFFu
-#define MRM_FP_TIME_RESET               0x00400040u
+#define MRM_FP_TIME_RESET               0x00400002u
 #define MRM_EST_CFG_RESET               10u
 #define MRM_DWELL_RESET                 36000u
 #define MRM_WAKE_TIMEOUT_RESET          36000u

@@ -179,7 +179,7 @@ void ref_comp_reset(ref_comp_t *c)
   c->cfg.ss_step    = 64;
   c->cfg.fp_entry   = 0xFFFF;
   c->cfg.fp_slope   = 0xFFFF;
-  c->cfg.fp_max_on  = 64;
+  c->cfg.fp_max_on  = 2;
   c->cfg.fp_holdoff = 64;
   c->ff_stale       = 1;
 }

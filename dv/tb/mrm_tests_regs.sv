@@ -49,7 +49,7 @@ module mrm_tests_regs
       '{A_FP_ENTRY, 32'h0000_FFFF},
       '{A_FP_EXIT, 32'h0},
       '{A_FP_SLOPE, 32'h0000_FFFF},
-      '{A_FP_TIME, 32'h0040_0040},
+      '{A_FP_TIME, 32'h0040_0002},
       '{A_EST_CFG, 32'd10},
       '{A_HYST, 32'h0},
       '{A_DWELL, 32'd36000},
