@@ -650,7 +650,7 @@ gives a phase current error of
 which is 0.16 A for the 36 LSB rms duty noise measured at 120 A and P = 360.
 This is an upper estimate, because most of the duty noise lies well below the
 update rate. Measured after 1 ms at the load with evenly spaced DCRs, the
-difference from the DCR share was 0.04 A rms and 0.12 A at worst over eight
+difference from the DCR share was 0.07 A rms and 0.21 A at worst over eight
 runs of eight phases. A per-phase allowance of 0.3 A covers both.
 
 The limit below applies with eight phases, P = 360, Vin = 12 V, the balance
@@ -666,8 +666,8 @@ Load        DCR term               Limit (deviation)
 
 The limit is the DCR term plus 0.3 A over the per-phase mean, which is 2.0 %
 of 15 A and 1.0 % of 30 A. With the correction the worst deviation measured
-between 9.9 % and 10.9 % at 120 A and between 10.5 % and 10.8 % at 240 A over
-four seeds. Without it the deviation was 85 % at 120 A.
+between 10.5 % and 10.9 % at 120 A and between 10.5 % and 10.8 % at 240 A
+over four seeds. Without it the deviation was 85 % at 120 A.
 
 9 DPWM
 ======
@@ -802,13 +802,16 @@ Each phase has an accumulator acc (s23, reset to zero). In every cycle in
 which the loop is CLOSED and the phase is in the switching set of the master
 period, the accumulator is updated as follows.
 
-``acc = sat(acc + h * (Dh - D - trim) - m, 23)``
+``acc = sat(acc + h * lim(Dh - D - trim, 128) - m, 23)``
 
 Dh is the Dp that the phase latched at its last period start, D is the duty
 register and trim is the present trim of the phase, all taken in that cycle.
 h is one, and zero while ``i_fast`` is high or Dh is 0 or 65535. m is zero
 except at master count 4, where it is the mean of the accumulators of the
-switching phases at master count 2.
+switching phases at master count 2. lim(x, 128) limits x to [-128, 128].
+The slots take a duty step up to a period apart, and the limit keeps one step
+from moving a correction by more than 128 x P / 4096 LSB (11 at P = 360, 28
+at P = 900), less than the 33 LSB slot bias measured above.
 
 ``m = (sum * RCP[N] + 2^15) >>> 16``, with RCP of section 8.6
 

@@ -43,6 +43,7 @@ module mrm_dpwm
   localparam int BIAS_ACC_W = BIAS_SHIFT + BIAS_CORR_W - 1;
   localparam int BIAS_IN_W = DUTY_W + 2;
   localparam int RCP_W = 17;
+  localparam int BIAS_CLIP = 128;
 
   localparam int PROD_W = DUTY_W + PERIOD_W;
   localparam int NUM_W = 14;
@@ -331,6 +332,14 @@ module mrm_dpwm
         held_error = $signed({2'b00, chan_dp[p]}) - $signed({2'b00, duty_r}) -
             BIAS_IN_W'(i_trim[p]);
         bias_sum = (BIAS_ACC_W + 2)'(bias_acc_r[p]);
+        // Limit the error so that a duty step, which the slots take up to a
+        // period apart, cannot move a correction more than the slot bias it
+        // is there to remove.
+        if (held_error > BIAS_IN_W'(BIAS_CLIP)) begin
+          held_error = BIAS_IN_W'(BIAS_CLIP);
+        end else if (held_error < -BIAS_IN_W'(BIAS_CLIP)) begin
+          held_error = -BIAS_IN_W'(BIAS_CLIP);
+        end
         if (!hold) begin
           bias_sum = bias_sum + (BIAS_ACC_W + 2)'(held_error);
         end

@@ -40,6 +40,7 @@ module mrm_dpwm_checker
   // Slot bias correction, Block Specification section 9.8
   localparam int BIAS_SHIFT = 12;
   localparam longint BIAS_ACC_LIM = longint'(1) << 22;
+  localparam longint BIAS_CLIP = 128;
 
   // Statistics for the tests
   int unsigned offsets_checked = 0;
@@ -266,6 +267,10 @@ module mrm_dpwm_checker
     return (value >= 0) ? (value >> shift) : -((-value + (longint'(1) << shift) - 1) >> shift);
   endfunction
 
+  function automatic longint clip_error(input longint value);
+    return (value > BIAS_CLIP) ? BIAS_CLIP : (value < -BIAS_CLIP) ? -BIAS_CLIP : value;
+  endfunction
+
   function automatic int bias_corr(input longint acc);
     return -int'(floor_shift(acc + (longint'(1) << (BIAS_SHIFT - 1)), BIAS_SHIFT));
   endfunction
@@ -296,7 +301,7 @@ module mrm_dpwm_checker
                        (i_switching[p] != member_now[p]) || (int'(i_slot[p]) != slot_now[p]));
       sum = bias_acc_r[p];
       if (i_loop_state == LOOP_CLOSED && !i_fast && dp_now[p] != 0 && dp_now[p] != 65535)
-        sum += longint'(dp_now[p]) - longint'(duty_reg_r) - longint'(i_trim[p]);
+        sum += clip_error(longint'(dp_now[p]) - longint'(duty_reg_r) - longint'(i_trim[p]));
       if (master_now == 4) sum -= mean;
       if (sum > BIAS_ACC_LIM - 1) sum = BIAS_ACC_LIM - 1;
       if (sum < -BIAS_ACC_LIM) sum = -BIAS_ACC_LIM;

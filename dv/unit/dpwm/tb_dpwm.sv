@@ -17,6 +17,7 @@ module tb_dpwm;
   // Slot bias correction, Block Specification section 9.8
   localparam int BIAS_SHIFT = 12;
   localparam longint BIAS_ACC_LIM = longint'(1) << 22;
+  localparam longint BIAS_CLIP = 128;
   localparam int BIAS_TOL = 3;
 
   // ---------------------------------------------------------------------------
@@ -237,6 +238,10 @@ module tb_dpwm;
   // Floor of a quotient by a power of two, for either sign
   function automatic longint floor_shift(longint value, int shift);
     return (value >= 0) ? (value >> shift) : -((-value + (longint'(1) << shift) - 1) >> shift);
+  endfunction
+
+  function automatic longint clip_error(longint value);
+    return (value > BIAS_CLIP) ? BIAS_CLIP : (value < -BIAS_CLIP) ? -BIAS_CLIP : value;
   endfunction
 
   function automatic int bias_corr(longint acc);
@@ -704,7 +709,7 @@ module tb_dpwm;
                 (m_slot[p] != slot_prev[p]);
         sum = m_bias[p];
         if (b_closed && !b_fast && b_dp[p] != 0 && b_dp[p] != 65535)
-          sum += longint'(b_dp[p] - b_dreg - b_trim[p]);
+          sum += clip_error(longint'(b_dp[p] - b_dreg - b_trim[p]));
         if (b_cnt == 4) sum -= mean;
         sum = (sum > BIAS_ACC_LIM - 1) ? BIAS_ACC_LIM - 1 : (sum < -BIAS_ACC_LIM) ? -BIAS_ACC_LIM : sum;
         if (moved || !member_prev[p] || !b_closed) sum = 0;
