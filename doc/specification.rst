@@ -55,7 +55,7 @@ following operators are used throughout.
 Operator               Meaning
 =====================  ========================================================
 ``x >>> s``            Arithmetic shift right (floor of x / 2^s)
-``rnd(x, s)``          ``(x + 2^(s-1)) >>> s``, rounding half up
+``rnd(x, s)``          ``(x + 2^(s-1)) >>> s``, halves toward plus infinity
 ``sat(x, W)``          x limited to [-2^(W-1), 2^(W-1) - 1]
 ``usat(x, W)``         x limited to [0, 2^W - 1]
 ``term(c, x, s)``      ``rnd(c * x, s)``
@@ -102,6 +102,7 @@ Duty D                     u16       Q0.16 of the period
 Soft-start ramp r          u17       Q1.16
 Trim                       s16       Q0.16 of the period
 Balance accumulator        s24       trim LSB with 8 fraction bits
+Slot bias integrator       s23       duty LSB with 12 fraction bits
 Estimate accumulator       s36       total-current LSB with 16 fraction bits
 Sharing quotient           u24       1/64 A per phase at full weight
 Period P                   u10       clock counts, 360 to 900
@@ -650,7 +651,7 @@ gives a phase current error of
 which is 0.16 A for the 36 LSB rms duty noise measured at 120 A and P = 360.
 This is an upper estimate, because most of the duty noise lies well below the
 update rate. Measured after 1 ms at the load with evenly spaced DCRs, the
-difference from the DCR share was 0.07 A rms and 0.21 A at worst over eight
+difference from the DCR share was 0.07 A rms and 0.16 A at worst over eight
 runs of eight phases. A per-phase allowance of 0.3 A covers both.
 
 The limit below applies with eight phases, P = 360, Vin = 12 V, the balance
@@ -666,7 +667,7 @@ Load        DCR term               Limit (deviation)
 
 The limit is the DCR term plus 0.3 A over the per-phase mean, which is 2.0 %
 of 15 A and 1.0 % of 30 A. With the correction the worst deviation measured
-between 10.5 % and 10.9 % at 120 A and between 10.5 % and 10.8 % at 240 A
+between 10.4 % and 11.2 % at 120 A and between 10.4 % and 10.9 % at 240 A
 over four seeds. Without it the deviation was 85 % at 120 A.
 
 9 DPWM
@@ -795,36 +796,97 @@ ADC every 36 ticks the tone has a period of P / 2, and the slots took mean
 duties up to 33 LSB apart from the mean. One duty LSB moves a phase current by
 Vin / (65536 x DCR), 0.37 A at 12 V and 0.5 mOhm, so that offset alone spread
 the phase currents by 85 % at 120 A. The correction gives every switching
-slot the same long-run mean Dp. It leaves the common duty to the voltage loop
-and adds no delay to the path from the error sample to the on-count.
+slot the same long-run mean Dp. It integrates only the differences between
+the slots, leaves the common duty to the voltage loop and adds no delay to the
+path from the error sample to the on-count.
 
-Each phase has an accumulator acc (s23, reset to zero). In every cycle in
-which the loop is CLOSED and the phase is in the switching set of the master
-period, the accumulator is updated as follows.
+Each slot j has a bias integrator bias[j] (s23, duty LSB with 12 fraction
+bits, reset to zero), which is kept by the slot and not by the phase that
+holds it. The correction of slot j is
 
-``acc = sat(acc + h * lim(Dh - D - trim, 128) - m, 23)``
+``c[j] = -rnd(bias[j], 12)``
 
-Dh is the Dp that the phase latched at its last period start, D is the duty
-register and trim is the present trim of the phase, all taken in that cycle.
-h is one, and zero while ``i_fast`` is high or Dh is 0 or 65535. m is zero
-except at master count 4, where it is the mean of the accumulators of the
-switching phases at master count 2. lim(x, 128) limits x to [-128, 128].
-The slots take a duty step up to a period apart, and the limit keeps one step
-from moving a correction by more than 128 x P / 4096 LSB (11 at P = 360, 28
-at P = 900), less than the 33 LSB slot bias measured above.
+with rnd of section 2.1, so that halves round toward plus infinity also for a
+negative bias (rnd(-2048, 12) = 0, rnd(-2049, 12) = -1). c lies in [-1024,
+1024]. The on-count of a phase (section 9.3) uses the c of the slot that the
+phase holds in the master period in which the on-count is computed. It uses
+c = 0 instead when any of the following holds in that cycle.
 
-``m = (sum * RCP[N] + 2^15) >>> 16``, with RCP of section 8.6
+* The loop is not CLOSED.
+* The phase is not in the switching set of the master period.
+* The sampled period differs from P, or ``i_n_switching`` differs from N, so
+  that the next wrap clears the integrators, or it is the wrap cycle in which
+  they are cleared.
 
-The accumulator is cleared while the loop is not CLOSED, while the phase is
-not switching, and at every wrap that changes N, P, the membership of the
-phase or its slot. The correction is
+The ramp weight of a phase (section 8.2) acts only on N8 and the sharing
+quotient (section 6.2). Dp never carries it, and a phase in RAMP_IN or
+RAMP_OUT takes the c of its slot like any other.
 
-``c = -rnd(acc, 12)``
+Phase p integrates (h = 1) in a cycle when every condition below holds, and
+otherwise h = 0.
 
-which lies in [-1024, 1024]. The time constant is 2^12 ticks (11.4 us). The
-loop gain per period is P / 4096, at most 0.22, so the correction settles
-without overshoot. The mean removal keeps the accumulators of the switching
-phases summing to nearly zero, so the corrections do not shift the common duty.
+* The phase is tracking (below).
+* The phase is ON, not in RAMP_IN or RAMP_OUT (``i_ramp`` low).
+* Dh is neither 0 nor 65535, where Dh is the Dp that the phase latched at its
+  last period start.
+
+A phase stops tracking in every cycle in which one of the following holds.
+
+* The loop is not CLOSED, or ``i_fast`` is high.
+* The phase is not in the switching set of the master period.
+* The sampled period differs from P, or ``i_n_switching`` differs from N.
+* The master count equals the offset of the phase's slot and the phase does
+  not start a period (section 9.2).
+* It is a wrap cycle that changes N, P, the membership of the phase or its
+  slot.
+
+It tracks again from the cycle after its first period start that falls in no
+such cycle. A phase therefore integrates nothing from ``i_fast`` rising until
+its first period start after ``i_fast`` falls, nothing from a missed offset
+or a withdrawn drive until its next period start, and nothing after it joins
+or moves until its first period start in the new slot. Slot 0 starts in the
+wrap cycle with an on-count computed before the wrap, so a phase that the
+wrap moves into slot 0 tracks from its second start. Dh is zero at reset and
+is never integrated before the phase's first period start.
+
+In cycle t the error of every phase with h = 1 is
+
+``x[p] = lim(Dh - D - trim, 128)``
+
+where D is the duty register and trim the present trim of the phase, both in
+cycle t, and lim(v, 128) limits v to [-128, 128]. With M the number of phases
+that have h = 1 in cycle t,
+
+``xm = (sum(x) * RCP[M] + 2^15) >>> 16``, with RCP of section 8.6 and
+RCP[0] = 0
+
+``e[p] = x[p] - xm`` for h = 1, and e[p] = 0 otherwise.
+
+The errors sum to zero up to the rounding of xm, so the corrections never
+shift the common duty. The e of cycle t is added in cycle t + 2 to the
+integrator of the slot that the phase holds in cycle t + 2.
+
+``bias[j] = sat(bias[j] + e - m, 23)``
+
+m is zero except at master count 4, where it is the mean of bias[j] over the
+N slots at master count 2, computed like xm with RCP[N]. It removes the
+rounding of xm that has built up. The integrators are held at zero while the
+loop is not CLOSED, and they are all cleared at a wrap that changes N or P,
+because the offsets and with them the slot biases move. A change of the
+membership alone keeps them, and a TRI or skipped period clears nothing.
+bias[j] of a slot j at or above N is zero.
+
+The limit of 128 LSB bounds what one duty step can do. The slots take a step
+up to a period apart, so that the held Dp of the slots that have not yet
+started differs from those that have by the whole step. With the limit one
+step moves a correction by at most 2 x 128 x P / 4096 LSB (22 at P = 360, 56
+at P = 900), against up to dD x P / 4096 for a step dD without it. The tone
+that the correction removes lies well inside the limit.
+
+The time constant is 2^12 ticks (11.4 us). The loop gain per period is
+P / 4096, at most 0.22, so that the correction settles without overshoot. It
+does not fight the balance loop, whose trim is taken out of x and which acts
+through the phase current over many periods.
 
 10 Hint Scheduler
 =================
