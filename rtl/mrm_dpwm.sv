@@ -20,6 +20,7 @@ module mrm_dpwm
     input  logic        [     NPH-1:0][PH_IDX_W-1:0] i_slot,
     input  logic        [PH_CNT_W-1:0]               i_n_switching,
     input  trim_t       [     NPH-1:0]               i_trim,
+    input  logic        [     NPH-1:0]               i_ramp,
     // Protection and sense
     input  logic        [     NPH-1:0]               i_drive_ok,
     input  logic        [     NPH-1:0]               i_truncate,
@@ -42,6 +43,8 @@ module mrm_dpwm
   localparam int BIAS_CORR_W = 12;
   localparam int BIAS_ACC_W = BIAS_SHIFT + BIAS_CORR_W - 1;
   localparam int BIAS_IN_W = DUTY_W + 2;
+  localparam int BIAS_ERR_W = 10;
+  localparam int BIAS_SUM_W = BIAS_ERR_W + PH_IDX_W;
   localparam int RCP_W = 17;
   localparam int BIAS_CLIP = 128;
 
@@ -196,7 +199,8 @@ module mrm_dpwm
   typedef logic signed [BIAS_CORR_W-1:0] bias_corr_t;
 
   duty_t                      duty_r;
-  bias_corr_t  [     NPH-1:0] bias_corr;
+  bias_corr_t  [     NPH-1:0] slot_corr;
+  bias_corr_t                 turn_corr;
   logic        [PH_IDX_W-1:0] turn_r;
   logic signed [  DUTY_W+1:0] dp_sum;
   duty_t                      dp_clamp;
@@ -210,7 +214,7 @@ module mrm_dpwm
 
   assign dp_sum = $signed(
       {2'b00, duty_r}
-  ) + (DUTY_W + 2)'(i_trim[turn_r]) + (DUTY_W + 2)'(bias_corr[turn_r]);
+  ) + (DUTY_W + 2)'(i_trim[turn_r]) + (DUTY_W + 2)'(turn_corr);
 
   always_comb begin
     if (dp_sum[DUTY_W+1]) begin
@@ -253,12 +257,14 @@ module mrm_dpwm
   // ---------------------------------------------------------------------------
   // Each slot takes the duty at its own point of the master period, so an
   // error ripple that the sampling aliases onto the master period gives every
-  // slot its own mean Dp. The integral of the held Dp less the duty and trim
-  // is fed back into Dp, and its mean over the switching slots is removed once
-  // a period, so every slot gets one mean Dp and the common duty stays with
-  // the voltage loop.
+  // slot its own mean Dp. Each slot integrates the held Dp of its phase less
+  // the duty and trim, less the mean of that error over the integrating
+  // phases, and the result is fed back into Dp.
   typedef logic signed [BIAS_ACC_W-1:0] bias_acc_t;
   typedef logic signed [BIAS_IN_W-1:0] bias_in_t;
+  typedef logic signed [BIAS_ERR_W-1:0] bias_err_t;
+  typedef logic signed [BIAS_SUM_W-1:0] bias_sum_t;
+  typedef logic signed [BIAS_SUM_W+RCP_W:0] bias_err_prod_t;
   typedef logic signed [BIAS_ACC_W+2:0] bias_total_t;
   typedef logic signed [BIAS_ACC_W+RCP_W+3:0] bias_prod_t;
 
@@ -282,23 +288,79 @@ module mrm_dpwm
     endcase
   endfunction
 
-  duty_t       [NPH-1:0] chan_dp;
-  bias_acc_t   [NPH-1:0] bias_acc_r;
-  bias_total_t           bias_total;
-  bias_total_t           bias_total_r;
-  bias_prod_t            bias_prod;
-  bias_acc_t             bias_mean_r;
-  logic                  respace;
-  logic                  bias_run;
+  duty_t          [     NPH-1:0] chan_dp;
+  bias_acc_t      [     NPH-1:0] bias_acc_r;
+  logic                          closed;
+  logic                          pending;
+  logic                          wrap_change;
+  logic                          wrap_change_r;
+  logic           [     NPH-1:0] moved;
+  logic           [     NPH-1:0] moved_r;
+  logic           [     NPH-1:0] hit_r;
+  logic           [     NPH-1:0] stop;
+  logic           [     NPH-1:0] track_r;
+  logic           [     NPH-1:0] integrate;
+  bias_err_t      [     NPH-1:0] err_r;
+  logic           [     NPH-1:0] err_on_r;
+  bias_err_t      [     NPH-1:0] err_late_r;
+  logic           [     NPH-1:0] err_late_on_r;
+  bias_sum_t                     err_total;
+  logic           [PH_CNT_W-1:0] err_count;
+  bias_err_prod_t                err_prod;
+  bias_err_t                     err_mean_r;
+  bias_total_t                   bias_total;
+  bias_total_t                   bias_total_r;
+  bias_prod_t                    bias_prod;
+  bias_acc_t                     bias_mean_r;
 
-  assign respace  = last_r && ((i_n_switching != n_act_r) || (period_ahead_r != period_r));
-  assign bias_run = (i_loop_state == LOOP_CLOSED) && !i_fast;
+  assign closed      = (i_loop_state == LOOP_CLOSED);
+  assign pending     = (period_ahead_r != period_r) || (i_n_switching != n_act_r);
+  assign wrap_change = last_r && pending;
 
+  // Correction of each slot, -rnd(bias, BIAS_SHIFT)
+  for (genvar j = 0; j < NPH; j++) begin : g_corr
+    logic signed [BIAS_ACC_W:0] bias_round;
+    assign bias_round   = (BIAS_ACC_W + 1)'(bias_acc_r[j]) + (BIAS_ACC_W + 1)'(1 <<< (BIAS_SHIFT - 1));
+    assign slot_corr[j] = -bias_corr_t'(bias_round >>> BIAS_SHIFT);
+  end
+
+  // A pending change of N or P clears every slot in the wrap cycle, so the
+  // on-counts computed ahead of it and in that cycle carry no correction.
+  assign turn_corr = (closed && switch_r[turn_r] && !pending && !wrap_change_r) ?
+      slot_corr[slot_r[turn_r]] : '0;
+
+  // Tracking and the phases that integrate
+  always_comb begin
+    for (int p = 0; p < NPH; p++) begin
+      moved[p] = wrap_change || (last_r && ((i_switching[p] != switch_r[p]) || (i_slot[p] != slot_r[p])));
+      stop[p] = !closed || i_fast || !switch_r[p] || pending || moved_r[p] ||
+          (hit_r[p] && !o_period_start[p]);
+      integrate[p] = track_r[p] && !stop[p] && !i_ramp[p] && (chan_dp[p] != '0) && (chan_dp[p] != '1);
+    end
+  end
+
+  // Mean error of the integrating phases
+  always_comb begin
+    err_total = '0;
+    err_count = '0;
+    for (int p = 0; p < NPH; p++) begin
+      if (err_on_r[p]) begin
+        err_total = err_total + bias_sum_t'(err_r[p]);
+        err_count = err_count + 1'b1;
+      end
+    end
+  end
+
+  assign err_prod = bias_err_prod_t'(err_total) * $signed(
+      {1'b0, count_rcp(err_count)}
+  ) + bias_err_prod_t'(1 <<< (RCP_SHIFT - 1));
+
+  // Mean of the switching slots
   always_comb begin
     bias_total = '0;
-    for (int p = 0; p < NPH; p++) begin
-      if (switch_r[p]) begin
-        bias_total = bias_total + bias_total_t'(bias_acc_r[p]);
+    for (int j = 0; j < NPH; j++) begin
+      if (j < int'(n_act_r)) begin
+        bias_total = bias_total + bias_total_t'(bias_acc_r[j]);
       end
     end
   end
@@ -309,61 +371,79 @@ module mrm_dpwm
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bias_acc_r   <= '0;
-      bias_total_r <= '0;
-      bias_mean_r  <= '0;
+      wrap_change_r <= 1'b0;
+      moved_r       <= '0;
+      hit_r         <= '0;
+      track_r       <= '0;
+      err_r         <= '0;
+      err_on_r      <= '0;
+      err_late_r    <= '0;
+      err_late_on_r <= '0;
+      err_mean_r    <= '0;
+      bias_total_r  <= '0;
+      bias_mean_r   <= '0;
     end else begin
-      // Mean of the switching slots
+      wrap_change_r <= wrap_change;
+      moved_r       <= moved;
+      hit_r         <= start_hit;
+      for (int p = 0; p < NPH; p++) begin
+        track_r[p] <= !stop[p] && (track_r[p] || o_period_start[p]);
+      end
+
+      // Error of each phase, limited
+      for (int p = 0; p < NPH; p++) begin
+        bias_in_t held_error;
+        held_error = $signed({2'b00, chan_dp[p]}) - $signed({2'b00, duty_r}) -
+            BIAS_IN_W'(i_trim[p]);
+        if (held_error > BIAS_IN_W'(BIAS_CLIP)) begin
+          held_error = BIAS_IN_W'(BIAS_CLIP);
+        end else if (held_error < -BIAS_IN_W'(BIAS_CLIP)) begin
+          held_error = -BIAS_IN_W'(BIAS_CLIP);
+        end
+        err_r[p] <= bias_err_t'(held_error);
+      end
+      err_on_r      <= integrate;
+
+      err_late_r    <= err_r;
+      err_late_on_r <= err_on_r;
+      err_mean_r    <= bias_err_t'(err_prod >>> RCP_SHIFT);
+
       if (master_cnt_r == BIAS_SUM_AT) begin
         bias_total_r <= bias_total;
       end
       if (master_cnt_r == BIAS_MEAN_AT) begin
         bias_mean_r <= bias_acc_t'(bias_prod >>> RCP_SHIFT);
       end
-
-      // Integrate, remove the mean, or clear
-      for (int p = 0; p < NPH; p++) begin
-        logic                         moved;
-        logic                         hold;
-        bias_in_t                     held_error;
-        logic signed [BIAS_ACC_W+1:0] bias_sum;
-        moved = respace || (last_r && ((i_switching[p] != switch_r[p]) || (i_slot[p] != slot_r[p])));
-        hold = !bias_run || (chan_dp[p] == '0) || (chan_dp[p] == '1);
-        held_error = $signed({2'b00, chan_dp[p]}) - $signed({2'b00, duty_r}) -
-            BIAS_IN_W'(i_trim[p]);
-        bias_sum = (BIAS_ACC_W + 2)'(bias_acc_r[p]);
-        // Limit the error so that a duty step, which the slots take up to a
-        // period apart, cannot move a correction more than the slot bias it
-        // is there to remove.
-        if (held_error > BIAS_IN_W'(BIAS_CLIP)) begin
-          held_error = BIAS_IN_W'(BIAS_CLIP);
-        end else if (held_error < -BIAS_IN_W'(BIAS_CLIP)) begin
-          held_error = -BIAS_IN_W'(BIAS_CLIP);
-        end
-        if (!hold) begin
-          bias_sum = bias_sum + (BIAS_ACC_W + 2)'(held_error);
-        end
-        if (master_cnt_r == BIAS_REMOVE_AT) begin
-          bias_sum = bias_sum - (BIAS_ACC_W + 2)'(bias_mean_r);
-        end
-        if (moved || !switch_r[p] || (i_loop_state != LOOP_CLOSED)) begin
-          bias_acc_r[p] <= '0;
-        end else if (bias_sum > (BIAS_ACC_W + 2)'(BIAS_ACC_MAX)) begin
-          bias_acc_r[p] <= BIAS_ACC_MAX;
-        end else if (bias_sum < (BIAS_ACC_W + 2)'(BIAS_ACC_MIN)) begin
-          bias_acc_r[p] <= BIAS_ACC_MIN;
-        end else begin
-          bias_acc_r[p] <= bias_acc_t'(bias_sum);
-        end
-      end
     end
   end
 
-  // Correction -rnd(acc, BIAS_SHIFT)
-  for (genvar p = 0; p < NPH; p++) begin : g_bias
-    logic signed [BIAS_ACC_W:0] bias_round;
-    assign bias_round   = (BIAS_ACC_W + 1)'(bias_acc_r[p]) + (BIAS_ACC_W + 1)'(1 <<< (BIAS_SHIFT - 1));
-    assign bias_corr[p] = -bias_corr_t'(bias_round >>> BIAS_SHIFT);
+  // Integrate into the slot that each phase holds now, or clear
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bias_acc_r <= '0;
+    end else begin
+      for (int j = 0; j < NPH; j++) begin
+        logic signed [BIAS_ACC_W+1:0] bias_sum;
+        bias_sum = (BIAS_ACC_W + 2)'(bias_acc_r[j]);
+        for (int p = 0; p < NPH; p++) begin
+          if (err_late_on_r[p] && switch_r[p] && (int'(slot_r[p]) == j)) begin
+            bias_sum = bias_sum + (BIAS_ACC_W + 2)'(err_late_r[p]) - (BIAS_ACC_W + 2)'(err_mean_r);
+          end
+        end
+        if ((master_cnt_r == BIAS_REMOVE_AT) && (j < int'(n_act_r))) begin
+          bias_sum = bias_sum - (BIAS_ACC_W + 2)'(bias_mean_r);
+        end
+        if (!closed || wrap_change_r || (j >= int'(n_act_r))) begin
+          bias_acc_r[j] <= '0;
+        end else if (bias_sum > (BIAS_ACC_W + 2)'(BIAS_ACC_MAX)) begin
+          bias_acc_r[j] <= BIAS_ACC_MAX;
+        end else if (bias_sum < (BIAS_ACC_W + 2)'(BIAS_ACC_MIN)) begin
+          bias_acc_r[j] <= BIAS_ACC_MIN;
+        end else begin
+          bias_acc_r[j] <= bias_acc_t'(bias_sum);
+        end
+      end
+    end
   end
 
   // Limits for both values of the dither carry
@@ -452,10 +532,20 @@ module mrm_dpwm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (master_cnt_r == period_t'(PERIOD_MIN / NPH - 2)) |-> !seq_busy_r && !prod_valid_r);
 
-  for (genvar p = 0; p < NPH; p++) begin : g_bias_check
-    a_bias_cleared :
+  a_bias_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_loop_state != LOOP_CLOSED) |=> (bias_acc_r == '0));
+
+  for (genvar j = 0; j < NPH; j++) begin : g_bias_check
+    a_bias_idle_slot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !switch_r[p] || (i_loop_state != LOOP_CLOSED) |=> (bias_acc_r[p] == '0));
+        (j >= n_act_r) && !wrap_r |-> (bias_acc_r[j] == '0));
+  end
+
+  for (genvar p = 0; p < NPH; p++) begin : g_track_check
+    a_integrate_closed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        integrate[p] |-> switch_r[p] && (i_loop_state == LOOP_CLOSED) && !i_fast && !i_ramp[p]);
   end
 
   for (genvar j = 1; j < NPH; j++) begin : g_offset_check

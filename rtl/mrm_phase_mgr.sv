@@ -51,6 +51,7 @@ module mrm_phase_mgr
     output logic        [     NPH-1:0]                 o_evt_ready_lost,
     // Telemetry
     output logic        [     NPH-1:0][           2:0] o_phase_state,
+    output logic        [     NPH-1:0]                 o_ramp,
     output logic        [     NPH-1:0][  WEIGHT_W-1:0] o_weight,
     output logic        [     NPH-1:0][WAKE_LAT_W-1:0] o_wake_lat,
     output itot_t                                      o_est
@@ -176,6 +177,8 @@ module mrm_phase_mgr
       phase_ramp[p] = (state[p] == PH_RAMP_IN) || (state[p] == PH_RAMP_OUT);
     end
   end
+
+  assign o_ramp = phase_ramp;
 
   mrm_phase_balance u_balance (
       .i_clk        (i_clk),

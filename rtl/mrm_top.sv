@@ -175,6 +175,7 @@ module mrm_top
   logic [NPH-1:0]                 evt_ready_stuck;
   logic [NPH-1:0]                 evt_ready_lost;
   logic [NPH-1:0][2:0]            phase_state;
+  logic [NPH-1:0]                 ramp;
   logic [NPH-1:0][WEIGHT_W-1:0]   weight;
   logic [NPH-1:0][WAKE_LAT_W-1:0] wake_lat;
   itot_t                          est;
@@ -447,6 +448,7 @@ module mrm_top
       .o_evt_ready_stuck (evt_ready_stuck),
       .o_evt_ready_lost  (evt_ready_lost),
       .o_phase_state     (phase_state),
+      .o_ramp            (ramp),
       .o_weight          (weight),
       .o_wake_lat        (wake_lat),
       .o_est             (est)
@@ -468,6 +470,7 @@ module mrm_top
       .i_slot        (slot),
       .i_n_switching (n_switching),
       .i_trim        (trim),
+      .i_ramp        (ramp),
       .i_drive_ok    (drive_ok),
       .i_truncate    (truncate),
       .i_oc_hold     (oc_hold),

@@ -26,6 +26,7 @@ module mrm_dpwm_checker
     input logic        [     NPH-1:0][PH_IDX_W-1:0] i_slot,
     input logic        [PH_CNT_W-1:0]               i_n_switching,
     input trim_t       [     NPH-1:0]               i_trim,
+    input logic        [     NPH-1:0]               i_ramp,
     input logic        [     NPH-1:0]               i_period_start,
     input logic                                     i_wrap,
     input logic        [     NPH-1:0]               i_truncate,
@@ -275,39 +276,113 @@ module mrm_dpwm_checker
     return -int'(floor_shift(acc + (longint'(1) << (BIAS_SHIFT - 1)), BIAS_SHIFT));
   endfunction
 
-  function automatic longint count_rcp(input int n);
-    return (n >= 1 && n <= NPH) ? longint'((65536 + n / 2) / n) : 0;
+  // Mean by the reciprocal table of the balance loop, zero for no values
+  function automatic longint rcp_mean(input longint total, input int n);
+    return (n >= 1) ? floor_shift(total * longint'((65536 + n / 2) / n) + 32768, 16) : 0;
   endfunction
 
-  // One cycle of the slot bias integrator from the values of this cycle. The
-  // mean of the switching slots is summed at master count 2 and removed at 4.
+  // Slot bias registers of this cycle
   longint bias_total_r;
   longint bias_mean_r;
+  bit     track_r       [NPH];
+  bit     moved_r       [NPH];
+  bit     wrap_change_r;
+  int     err_r         [NPH];
+  bit     err_on_r      [NPH];
+  int     err_late_r    [NPH];
+  bit     err_late_on_r [NPH];
+  int     err_mean_r;
 
-  task automatic bias_step();
-    bit last;
-    bit moved;
-    longint sum;
-    longint mean;
-    last = (master_now == period_now - 1);
-    mean = bias_mean_r;
-    if (master_now == 2) begin
-      bias_total_r = 0;
-      for (int p = 0; p < NPH; p++) if (member_now[p]) bias_total_r += bias_acc_r[p];
-    end
-    if (master_now == 3) bias_mean_r = floor_shift(bias_total_r * count_rcp(n_act_now) + 32768, 16);
+  task automatic bias_reset();
+    bias_total_r  = 0;
+    bias_mean_r   = 0;
+    wrap_change_r = 0;
+    err_mean_r    = 0;
     for (int p = 0; p < NPH; p++) begin
-      moved = last && ((int'(i_n_switching) != n_act_now) || (period_ahead_now != period_now) ||
-                       (i_switching[p] != member_now[p]) || (int'(i_slot[p]) != slot_now[p]));
-      sum = bias_acc_r[p];
-      if (i_loop_state == LOOP_CLOSED && !i_fast && dp_now[p] != 0 && dp_now[p] != 65535)
-        sum += clip_error(longint'(dp_now[p]) - longint'(duty_reg_r) - longint'(i_trim[p]));
-      if (master_now == 4) sum -= mean;
+      bias_acc_r[p]    = 0;
+      track_r[p]       = 0;
+      moved_r[p]       = 0;
+      err_r[p]         = 0;
+      err_on_r[p]      = 0;
+      err_late_r[p]    = 0;
+      err_late_on_r[p] = 0;
+    end
+  endtask
+
+  function automatic bit bias_pending();
+    return (period_ahead_now != period_now) || (int'(i_n_switching) != n_act_now);
+  endfunction
+
+  // Correction that an on-count computed in this cycle carries
+  function automatic int bias_corr_now(input int p);
+    if ((i_loop_state != LOOP_CLOSED) || !member_now[p] || bias_pending() || wrap_change_r)
+      return 0;
+    return bias_corr(bias_acc_r[slot_now[p]]);
+  endfunction
+
+  // Registers of the next cycle from the values of this cycle
+  task automatic bias_step();
+    bit     closed;
+    bit     pending;
+    bit     last;
+    bit     hit;
+    bit     stop;
+    bit     on_now;
+    longint total;
+    int     count;
+    longint sum;
+    longint next_acc[NPH];
+    closed  = (i_loop_state == LOOP_CLOSED);
+    pending = bias_pending();
+    last    = (master_now == period_now - 1);
+
+    for (int j = 0; j < NPH; j++) begin
+      sum = bias_acc_r[j];
+      for (int p = 0; p < NPH; p++)
+      if (err_late_on_r[p] && member_now[p] && (slot_now[p] == j))
+        sum += err_late_r[p] - err_mean_r;
+      if ((master_now == 4) && (j < n_act_now)) sum -= bias_mean_r;
       if (sum > BIAS_ACC_LIM - 1) sum = BIAS_ACC_LIM - 1;
       if (sum < -BIAS_ACC_LIM) sum = -BIAS_ACC_LIM;
-      if (moved || !member_now[p] || i_loop_state != LOOP_CLOSED) sum = 0;
-      bias_acc_r[p] = sum;
+      if (!closed || wrap_change_r || (j >= n_act_now)) sum = 0;
+      next_acc[j] = sum;
     end
+    if (master_now == 3) bias_mean_r = rcp_mean(bias_total_r, n_act_now);
+    if (master_now == 2) begin
+      bias_total_r = 0;
+      for (int j = 0; j < n_act_now; j++) bias_total_r += bias_acc_r[j];
+    end
+
+    total = 0;
+    count = 0;
+    for (int p = 0; p < NPH; p++) begin
+      if (err_on_r[p]) begin
+        total += err_r[p];
+        count++;
+      end
+    end
+    err_mean_r = int'(rcp_mean(total, count));
+    for (int p = 0; p < NPH; p++) begin
+      err_late_r[p]    = err_r[p];
+      err_late_on_r[p] = err_on_r[p];
+    end
+
+    for (int p = 0; p < NPH; p++) begin
+      hit = member_now[p] && (n_act_now > 0) &&
+          (master_now == slot_offset(slot_now[p], period_now, n_act_now));
+      stop = !closed || i_fast || !member_now[p] || pending || moved_r[p] ||
+          (hit && !i_period_start[p]);
+      on_now = track_r[p] && !stop && !i_ramp[p] && (dp_now[p] != 0) && (dp_now[p] != 65535);
+      track_r[p] = !stop && (track_r[p] || i_period_start[p]);
+      err_r[p] = int'(clip_error(longint'(dp_now[p]) - longint'(duty_reg_r) - longint'(i_trim[p])));
+      err_on_r[p] = on_now;
+    end
+    for (int p = 0; p < NPH; p++) begin
+      moved_r[p] = last && (pending || (i_switching[p] != member_now[p]) ||
+                            (int'(i_slot[p]) != slot_now[p]));
+    end
+    wrap_change_r = last && pending;
+    for (int j = 0; j < NPH; j++) bias_acc_r[j] = next_acc[j];
   endtask
 
   always @(posedge i_clk) begin : dpwm_model
@@ -324,8 +399,9 @@ module mrm_dpwm_checker
 
     c = i_cycle;
     if (in_reset()) begin
-      duty_reg_r   = 0;
-      wrap_seen_r  = 0;
+      duty_reg_r  = 0;
+      wrap_seen_r = 0;
+      bias_reset();
       wrap_check_r = 0;
       for (int k = 0; k < HIST; k++) begin
         duty_hist[k] = 0;
@@ -337,9 +413,6 @@ module mrm_dpwm_checker
           dp_hist[p][k]   = 0;
           corr_hist[p][k] = 0;
         end
-        bias_acc_r[p]    = 0;
-        bias_total_r     = 0;
-        bias_mean_r      = 0;
         chan_acc_r[p]    = 0;
         forced_prev_r[p] = 0;
         last_start_r[p]  = -1;
@@ -362,7 +435,13 @@ module mrm_dpwm_checker
       skip_hist[0] = skip_mode_now();
       for (int p = 0; p < NPH; p++) begin
         trim_hist[p][0] = int'(i_trim[p]);
-        corr_hist[p][0] = bias_corr(bias_acc_r[p]);
+        corr_hist[p][0] = bias_corr_now(p);
+      end
+      for (int j = 0; j < NPH; j++) begin
+        if (longint'(u_dpwm.bias_acc_r[j]) == bias_acc_r[j]) pass_n(1);
+        else
+          check(0, $sformatf(
+                "slot %0d bias integrator %0d, model %0d", j, u_dpwm.bias_acc_r[j], bias_acc_r[j]));
       end
       bias_step();
       if (i_duty_valid) duty_reg_r = int'(i_duty);

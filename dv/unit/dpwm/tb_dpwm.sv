@@ -73,6 +73,8 @@ module tb_dpwm;
     C_WITHDRAWN,
     C_FORCE_LOW,
     C_BIAS,
+    C_BIAS_RUN,
+    C_BIAS_WAIT,
     C_N
   } cover_e;
 
@@ -124,7 +126,9 @@ module tb_dpwm;
       "fast ends",
       "withdrawn pulses",
       "forced low",
-      "bias corrections"
+      "bias corrections",
+      "bias integrations",
+      "bias waits for a start"
   };
 
   int err_count[E_N];
@@ -148,6 +152,7 @@ module tb_dpwm;
   logic [NPH-1:0][PH_IDX_W-1:0] slot;
   logic [PH_CNT_W-1:0] n_switching;
   trim_t [NPH-1:0] trim;
+  logic [NPH-1:0] ramp;
   logic [NPH-1:0] drive_ok;
   logic [NPH-1:0] truncate;
   logic [NPH-1:0] oc_hold;
@@ -178,6 +183,7 @@ module tb_dpwm;
       .i_slot        (slot),
       .i_n_switching (n_switching),
       .i_trim        (trim),
+      .i_ramp        (ramp),
       .i_drive_ok    (drive_ok),
       .i_truncate    (truncate),
       .i_oc_hold     (oc_hold),
@@ -246,6 +252,11 @@ module tb_dpwm;
 
   function automatic int bias_corr(longint acc);
     return -int'(floor_shift(acc + (longint'(1) << (BIAS_SHIFT - 1)), BIAS_SHIFT));
+  endfunction
+
+  // Mean by the reciprocal table of the balance loop, zero for no values
+  function automatic longint rcp_mean(longint total, int n);
+    return (n >= 1) ? floor_shift(total * longint'((65536 + n / 2) / n) + 32768, 16) : 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -640,32 +651,113 @@ module tb_dpwm;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Slot bias model, and the values of the previous cycle that it integrates
+  // Slot bias model, registers of the present cycle
   // ---------------------------------------------------------------------------
-  longint m_bias       [NPH];
+  longint m_bias        [NPH];
   longint m_bias_total;
   longint m_bias_mean;
-  int     b_dp         [NPH];
-  int     b_trim       [NPH];
-  int     b_dreg;
-  int     b_cnt;
-  int     b_n;
-  logic   b_closed;
-  logic   b_fast;
+  logic   m_track       [NPH];
+  logic   m_moved       [NPH];
+  logic   m_wrap_change;
+  int     m_err         [NPH];
+  logic   m_err_on      [NPH];
+  int     m_err_late    [NPH];
+  logic   m_err_late_on [NPH];
+  int     m_err_mean;
 
   task automatic bias_reset();
-    m_bias_total = 0;
-    m_bias_mean  = 0;
-    b_dreg       = 0;
-    b_cnt        = 0;
-    b_n          = 0;
-    b_closed     = 1'b0;
-    b_fast       = 1'b0;
+    m_bias_total  = 0;
+    m_bias_mean   = 0;
+    m_wrap_change = 1'b0;
+    m_err_mean    = 0;
     for (int p = 0; p < NPH; p++) begin
-      m_bias[p] = 0;
-      b_dp[p]   = 0;
-      b_trim[p] = 0;
+      m_bias[p]        = 0;
+      m_track[p]       = 1'b0;
+      m_moved[p]       = 1'b0;
+      m_err[p]         = 0;
+      m_err_on[p]      = 1'b0;
+      m_err_late[p]    = 0;
+      m_err_late_on[p] = 1'b0;
     end
+  endtask
+
+  function automatic bit bias_pending();
+    return (m_per_next != m_per) || (int'(n_switching) != m_n);
+  endfunction
+
+  // Correction that an on-count computed in this cycle carries
+  function automatic int bias_corr_now(int p);
+    if ((loop_state != LOOP_CLOSED) || !m_member[p] || bias_pending() || m_wrap_change) return 0;
+    return bias_corr(m_bias[m_slot[p]]);
+  endfunction
+
+  // Registers of the next cycle from this cycle's values
+  task automatic bias_step();
+    bit     closed;
+    bit     pending;
+    bit     last;
+    bit     hit;
+    bit     stop;
+    bit     on_now   [NPH];
+    int     dh;
+    longint error;
+    longint total;
+    int     count;
+    longint sum;
+    longint next_bias[NPH];
+    closed  = (loop_state == LOOP_CLOSED);
+    pending = bias_pending();
+    last    = (m_cnt == m_per - 1);
+
+    // Integrate into the slots and clear
+    for (int j = 0; j < NPH; j++) begin
+      sum = m_bias[j];
+      for (int p = 0; p < NPH; p++)
+      if (m_err_late_on[p] && m_member[p] && (m_slot[p] == j)) sum += m_err_late[p] - m_err_mean;
+      if ((m_cnt == 4) && (j < m_n)) sum -= m_bias_mean;
+      sum = (sum > BIAS_ACC_LIM - 1) ? BIAS_ACC_LIM - 1 : (sum < -BIAS_ACC_LIM) ? -BIAS_ACC_LIM : sum;
+      if (!closed || m_wrap_change || (j >= m_n)) sum = 0;
+      next_bias[j] = sum;
+    end
+    if (m_cnt == 3) m_bias_mean = rcp_mean(m_bias_total, m_n);
+    if (m_cnt == 2) begin
+      m_bias_total = 0;
+      for (int j = 0; j < m_n; j++) m_bias_total += m_bias[j];
+    end
+
+    // Mean error of the phases that integrated a cycle ago
+    total = 0;
+    count = 0;
+    for (int p = 0; p < NPH; p++) begin
+      if (m_err_on[p]) begin
+        total += m_err[p];
+        count++;
+      end
+    end
+    m_err_mean = int'(rcp_mean(total, count));
+    for (int p = 0; p < NPH; p++) begin
+      m_err_late[p]    = m_err[p];
+      m_err_late_on[p] = m_err_on[p];
+    end
+
+    // Tracking and the errors of this cycle
+    for (int p = 0; p < NPH; p++) begin
+      hit = m_member[p] && (m_n > 0) && (m_cnt == offset_ref(m_slot[p], m_per, m_n));
+      stop = !closed || fast || !m_member[p] || pending || m_moved[p] || (hit && !period_start[p]);
+      dh = int'(tap_dp[p]);
+      on_now[p] = m_track[p] && !stop && !ramp[p] && (dh != 0) && (dh != 65535);
+      m_track[p] = !stop && (m_track[p] || period_start[p]);
+      error = longint'(dh) - longint'(m_dreg) - longint'(trim[p]);
+      m_err[p] = int'(clip_error(error));
+      m_err_on[p] = on_now[p];
+      if (on_now[p]) cover_count[C_BIAS_RUN]++;
+      if (m_member[p] && closed && !stop && !m_track[p]) cover_count[C_BIAS_WAIT]++;
+    end
+    for (int p = 0; p < NPH; p++) begin
+      m_moved[p] = last && (pending || (switching[p] != m_member[p]) || (int'(slot[p]) != m_slot[p]));
+    end
+    m_wrap_change = last && pending;
+    for (int j = 0; j < NPH; j++) m_bias[j] = next_bias[j];
   endtask
 
   // ---------------------------------------------------------------------------
@@ -673,62 +765,30 @@ module tb_dpwm;
   // ---------------------------------------------------------------------------
   always @(negedge clk) begin
     logic member_prev[NPH];
-    int slot_prev[NPH];
-    int per_prev;
-    int n_prev;
-    bit moved;
-    longint sum;
-    longint mean;
     cyc++;
     if (!q_rst_n) begin
       model_reset();
       bias_reset();
     end else begin
-      per_prev = m_per;
-      n_prev   = m_n;
-      for (int p = 0; p < NPH; p++) slot_prev[p] = m_slot[p];
       step_master(member_prev);
       for (int p = 0; p < NPH; p++) begin
         step_phase(p, member_prev[p]);
         check_waveform(p, member_prev[p]);
       end
-
-      // Slot bias integrator, from the values of the previous cycle. The mean
-      // of the switching slots is summed at master count 2 and removed at 4.
-      mean = m_bias_mean;
-      if (b_cnt == 2) begin
-        m_bias_total = 0;
-        for (int p = 0; p < NPH; p++) if (member_prev[p]) m_bias_total += m_bias[p];
-      end
-      if (b_cnt == 3) begin
-        m_bias_mean = (b_n >= 1) ?
-            floor_shift(m_bias_total * longint'((65536 + b_n / 2) / b_n) + 32768, 16) : 0;
-      end
-      for (int p = 0; p < NPH; p++) begin
-        moved = (m_per != per_prev) || (m_n != n_prev) || (m_member[p] != member_prev[p]) ||
-                (m_slot[p] != slot_prev[p]);
-        sum = m_bias[p];
-        if (b_closed && !b_fast && b_dp[p] != 0 && b_dp[p] != 65535)
-          sum += clip_error(longint'(b_dp[p] - b_dreg - b_trim[p]));
-        if (b_cnt == 4) sum -= mean;
-        sum = (sum > BIAS_ACC_LIM - 1) ? BIAS_ACC_LIM - 1 : (sum < -BIAS_ACC_LIM) ? -BIAS_ACC_LIM : sum;
-        if (moved || !member_prev[p] || !b_closed) sum = 0;
-        m_bias[p] = sum;
-        if (bias_corr(m_bias[p]) != 0) cover_count[C_BIAS]++;
-      end
       if (q_duty_valid) m_dreg = int'(q_duty);
     end
-    for (int p = 0; p < NPH; p++)
-    cand[cyc%HIST][p] = rst_n ? clamp_dp(m_dreg + bias_corr(m_bias[p]), int'(trim[p])) : 0;
-    for (int p = 0; p < NPH; p++) begin
-      b_dp[p]   = int'(tap_dp[p]);
-      b_trim[p] = int'(trim[p]);
+
+    // Slot integrators against the model, then the candidates of this cycle
+    for (int j = 0; j < NPH; j++) begin
+      if (longint'(dut.bias_acc_r[j]) != m_bias[j])
+        fail(E_BIAS, j, $sformatf("slot integrator %0d, expected %0d", dut.bias_acc_r[j], m_bias[j]
+             ));
+      if (bias_corr(m_bias[j]) != 0) cover_count[C_BIAS]++;
     end
-    b_dreg        = m_dreg;
-    b_cnt         = m_cnt;
-    b_n           = m_n;
-    b_closed      = (loop_state == LOOP_CLOSED);
-    b_fast        = fast;
+    for (int p = 0; p < NPH; p++)
+    cand[cyc%HIST][p] = rst_n ? clamp_dp(m_dreg + bias_corr_now(p), int'(trim[p])) : 0;
+    if (rst_n) bias_step();
+    else bias_reset();
 
     q_rst_n       = rst_n;
     q_cfg         = cfg;
@@ -771,6 +831,8 @@ module tb_dpwm;
   int k_pattern;
   int k_full_set;
   int k_bias_warm;
+  int k_ramp;
+  int k_open;
 
   // Duty offsets of a ripple alias at half the master period
   int pattern         [  5] = '{33, 0, -11, 6, 39};
@@ -857,7 +919,9 @@ module tb_dpwm;
     for (int p = 0; p < NPH; p++) zc[p] = chance(k_zc);
     if (chance(k_ss_toggle)) ss_skip = !ss_skip;
     if (chance(k_skip_toggle)) cfg.skip_en = !cfg.skip_en;
-    loop_state = (k_mode_ss != 0) ? LOOP_SS : LOOP_CLOSED;
+    for (int p = 0; p < NPH; p++) if (chance(k_ramp)) ramp[p] = !ramp[p];
+    if (k_mode_ss != 0) loop_state = LOOP_SS;
+    else if (chance(k_open)) loop_state = (loop_state == LOOP_CLOSED) ? LOOP_WAIT : LOOP_CLOSED;
   endtask
 
   task automatic knobs_quiet();
@@ -881,6 +945,8 @@ module tb_dpwm;
     k_pattern       = 0;
     k_full_set      = 0;
     k_bias_warm     = 0;
+    k_ramp          = 0;
+    k_open          = 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -970,6 +1036,7 @@ module tb_dpwm;
     force_low    = '0;
     zc           = '0;
     trim         = '0;
+    ramp         = '0;
     fast_left    = 0;
     duty_timer   = 0;
     pattern_step = 0;
@@ -1043,8 +1110,19 @@ module tb_dpwm;
     k_duty_min      = 2000;
     k_trim          = 3000;
     k_trim_change   = 200;
+    k_ramp          = 20;
+    k_open          = 5;
     run_scenario("respacing", seed_cycles, 11, 18, 1'b0, 10'd500,
-                 '{C_START, C_CARRY, C_N_CHANGE, C_P_CHANGE, C_SPAN_CHANGE, C_WAIT});
+                 '{
+                     C_START,
+                     C_CARRY,
+                     C_N_CHANGE,
+                     C_P_CHANGE,
+                     C_SPAN_CHANGE,
+                     C_WAIT,
+                     C_BIAS_RUN,
+                     C_BIAS_WAIT
+                 });
 
     // Limits: raise, cap and Dp clamps with long minimum times
     knobs_quiet();
@@ -1118,7 +1196,8 @@ module tb_dpwm;
     k_pattern   = 1;
     k_full_set  = 1;
     k_bias_warm = 4 * (1 << BIAS_SHIFT);
-    run_scenario("slot bias", 16 * (1 << BIAS_SHIFT), 11, 18, 1'b0, 10'd360, '{C_START, C_BIAS});
+    run_scenario("slot bias", 16 * (1 << BIAS_SHIFT), 11, 18, 1'b0, 10'd360,
+                 '{C_START, C_BIAS, C_BIAS_RUN});
 
     // Everything at once, truncate and hold not always equal
     knobs_quiet();
@@ -1138,6 +1217,8 @@ module tb_dpwm;
     k_zc            = 1500;
     k_ss_toggle     = 40;
     k_skip_toggle   = 40;
+    k_ramp          = 40;
+    k_open          = 10;
     run_scenario("mixed", 2 * seed_cycles, 15, 22, 1'b0, 10'd360,
                  '{C_START, C_TRUNC, C_FAST_RISE, C_N_CHANGE, C_P_CHANGE, C_ZC_TRI});
 

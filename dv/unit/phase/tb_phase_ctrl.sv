@@ -96,6 +96,7 @@ module tb_phase_ctrl;
       .o_evt_ready_stuck (evt_ready_stuck),
       .o_evt_ready_lost  (evt_ready_lost),
       .o_phase_state     (phase_state),
+      .o_ramp            (),
       .o_weight          (weight),
       .o_wake_lat        (wake_lat),
       .o_est             (est)
