@@ -863,18 +863,20 @@ RCP[0] = 0
 ``e[p] = x[p] - xm`` for h = 1, and e[p] = 0 otherwise.
 
 The errors sum to zero up to the rounding of xm, so the corrections never
-shift the common duty. The e of cycle t is added in cycle t + 2 to the
-integrator of the slot that the phase holds in cycle t + 2.
+shift the common duty. Each cycle updates every integrator once.
 
 ``bias[j] = sat(bias[j] + e - m, 23)``
 
-m is zero except at master count 4, where it is the mean of bias[j] over the
-N slots at master count 2, computed like xm with RCP[N]. It removes the
-rounding of xm that has built up. The integrators are held at zero while the
-loop is not CLOSED, and they are all cleared at a wrap that changes N or P,
-because the offsets and with them the slot biases move. A change of the
-membership alone keeps them, and a TRI or skipped period clears nothing.
-bias[j] of a slot j at or above N is zero.
+Here e is the error of cycle t - 2 of the phase that holds slot j in the
+present cycle, and zero when no switching phase holds it. m is zero except at
+master count 4, where it is the mean of bias[j] over the N slots at master
+count 2, computed like xm with RCP[N]. It removes the rounding of xm that has
+built up. The update of a cycle in which the loop is not CLOSED, and that of
+the wrap cycle of a change of N or P, sets every integrator to zero instead,
+because the offsets and with them the slot biases move. Every update also
+sets bias[j] to zero for each slot j at or above N. A change of the
+membership alone keeps the integrators, and a TRI or skipped period clears
+nothing.
 
 The limit of 128 LSB bounds what one duty step can do. The slots take a step
 up to a period apart, so that the held Dp of the slots that have not yet
