@@ -19,6 +19,8 @@ module tb_dpwm;
   localparam longint BIAS_ACC_LIM = longint'(1) << 22;
   localparam longint BIAS_CLIP = 128;
   localparam int BIAS_TOL = 3;
+  localparam int BIAS_LOST_MAX = 64;
+  localparam int BIAS_LOST_STEP = 200;
 
   // ---------------------------------------------------------------------------
   // Checks and coverage items
@@ -833,6 +835,7 @@ module tb_dpwm;
   int k_bias_warm;
   int k_ramp;
   int k_open;
+  int k_lost;
 
   // Duty offsets of a ripple alias at half the master period
   int pattern         [  5] = '{33, 0, -11, 6, 39};
@@ -872,6 +875,8 @@ module tb_dpwm;
       duty_valid = 1'b1;
       duty       = duty_t'($urandom_range(k_duty_max, k_duty_min));
       if (k_pattern != 0) begin
+        // A lost drive comes with a duty step, which the voltage loop would make
+        if ((k_lost != 0) && (step >= k_bias_warm / 2)) duty = duty + duty_t'(BIAS_LOST_STEP);
         duty = duty_t'(int'(duty) + pattern[pattern_step]);
         pattern_step = (pattern_step + 1) % 5;
       end
@@ -894,7 +899,8 @@ module tb_dpwm;
     for (int p = 0; p < NPH; p++) begin
       if ((drop_left[p] == 0) && chance(k_drop)) drop_left[p] = $urandom_range(200, 1);
       if ((force_left[p] == 0) && chance(k_force)) force_left[p] = $urandom_range(300, 1);
-      drive_ok[p]  = (drop_left[p] == 0) && (force_left[p] == 0 || chance(16384));
+      drive_ok[p] = (drop_left[p] == 0) && (force_left[p] == 0 || chance(16384));
+      if ((k_lost == p + 1) && (step >= k_bias_warm / 2)) drive_ok[p] = 1'b0;
       force_low[p] = (force_left[p] != 0);
       if (drop_left[p] != 0) drop_left[p]--;
       if (force_left[p] != 0) force_left[p]--;
@@ -947,18 +953,25 @@ module tb_dpwm;
     k_bias_warm     = 0;
     k_ramp          = 0;
     k_open          = 0;
+    k_lost          = 0;
   endtask
 
   // ---------------------------------------------------------------------------
   // Mean Dp of every phase
   // ---------------------------------------------------------------------------
   logic   bias_window;
-  longint bias_starts [NPH];
-  longint bias_dp_sum [NPH];
-  longint bias_raw_sum[NPH];
+  longint bias_starts   [NPH];
+  longint bias_dp_sum   [NPH];
+  longint bias_raw_sum  [NPH];
+  int     bias_corr_max;
 
   always @(negedge clk) begin
     if (bias_window && rst_n) begin
+      for (int j = 0; j < NPH; j++) begin
+        int corr;
+        corr = bias_corr(longint'(dut.bias_acc_r[j]));
+        bias_corr_max = max_int(bias_corr_max, (corr < 0) ? -corr : corr);
+      end
       for (int p = 0; p < NPH; p++) begin
         if (period_start[p]) begin
           bias_starts[p]++;
@@ -971,7 +984,8 @@ module tb_dpwm;
 
   // Every slot's mean Dp must sit at the mean over the slots, which the
   // correction must not move. The duty at the starts must differ by slot, or
-  // the case proves nothing.
+  // the case proves nothing. A phase whose drive is lost holds its slot
+  // without starting, so the others must neither move nor wind up.
   task automatic check_bias();
     real dp_mean  [NPH];
     real raw_mean [NPH];
@@ -979,30 +993,43 @@ module tb_dpwm;
     real raw_all;
     real raw_low;
     real raw_high;
-    dp_all   = 0.0;
-    raw_all  = 0.0;
-    raw_low  = 65536.0;
+    int  count;
+    dp_all = 0.0;
+    raw_all = 0.0;
+    raw_low = 65536.0;
     raw_high = -1.0;
+    count = 0;
     for (int p = 0; p < NPH; p++) begin
+      if (k_lost == p + 1) continue;
       if (bias_starts[p] == 0) begin
         fail(E_BIAS, p, "no period start in the measurement window");
         return;
       end
       dp_mean[p]  = real'(bias_dp_sum[p]) / real'(bias_starts[p]);
       raw_mean[p] = real'(bias_raw_sum[p]) / real'(bias_starts[p]);
-      dp_all += dp_mean[p] / NPH;
-      raw_all += raw_mean[p] / NPH;
+      dp_all += dp_mean[p];
+      raw_all += raw_mean[p];
       raw_low  = (raw_mean[p] < raw_low) ? raw_mean[p] : raw_low;
       raw_high = (raw_mean[p] > raw_high) ? raw_mean[p] : raw_high;
+      count++;
     end
+    dp_all  = dp_all / count;
+    raw_all = raw_all / count;
     for (int p = 0; p < NPH; p++) begin
+      if (k_lost == p + 1) continue;
       $display("  phase %0d: mean Dp %.2f, duty at its starts %.2f", p, dp_mean[p], raw_mean[p]);
       if ((dp_mean[p] - dp_all > BIAS_TOL) || (dp_all - dp_mean[p] > BIAS_TOL))
         fail(E_BIAS, p, $sformatf("mean Dp %.2f, mean over the slots %.2f", dp_mean[p], dp_all));
     end
-    if ((dp_all - raw_all > BIAS_TOL) || (raw_all - dp_all > BIAS_TOL))
+    $display("  largest correction %0d", bias_corr_max);
+    if (k_lost != 0) begin
+      if (bias_starts[k_lost-1] != 0) fail(E_BIAS, k_lost - 1, "started without drive");
+      if (bias_corr_max > BIAS_LOST_MAX)
+        fail(E_BIAS, k_lost - 1, $sformatf("correction of %0d with a lost drive", bias_corr_max));
+    end else if ((dp_all - raw_all > BIAS_TOL) || (raw_all - dp_all > BIAS_TOL)) begin
       fail(E_BIAS, 0, $sformatf(
            "mean Dp over the slots %.2f, duty at the starts %.2f", dp_all, raw_all));
+    end
     if (raw_high - raw_low < 20.0)
       fail(E_BIAS, 0, $sformatf("stimulus: duty at the starts spreads only %.2f", raw_high - raw_low
            ));
@@ -1019,28 +1046,29 @@ module tb_dpwm;
     for (int c = 0; c < E_N; c++) err_count[c] = 0;
     for (int c = 0; c < C_N; c++) cover_count[c] = 0;
 
-    rst_n        = 1'b0;
-    cfg          = '0;
-    cfg.period   = per;
-    cfg.min_on   = MINT_W'(min_on);
-    cfg.min_off  = MINT_W'(min_off);
-    cfg.skip_en  = skip_en;
-    duty_valid   = 1'b0;
-    duty         = '0;
-    fast         = 1'b0;
-    ss_skip      = 1'b0;
-    loop_state   = LOOP_CLOSED;
-    drive_ok     = '1;
-    truncate     = '0;
-    oc_hold      = '0;
-    force_low    = '0;
-    zc           = '0;
-    trim         = '0;
-    ramp         = '0;
-    fast_left    = 0;
-    duty_timer   = 0;
-    pattern_step = 0;
-    bias_window  = 1'b0;
+    rst_n         = 1'b0;
+    cfg           = '0;
+    cfg.period    = per;
+    cfg.min_on    = MINT_W'(min_on);
+    cfg.min_off   = MINT_W'(min_off);
+    cfg.skip_en   = skip_en;
+    duty_valid    = 1'b0;
+    duty          = '0;
+    fast          = 1'b0;
+    ss_skip       = 1'b0;
+    loop_state    = LOOP_CLOSED;
+    drive_ok      = '1;
+    truncate      = '0;
+    oc_hold       = '0;
+    force_low     = '0;
+    zc            = '0;
+    trim          = '0;
+    ramp          = '0;
+    fast_left     = 0;
+    duty_timer    = 0;
+    pattern_step  = 0;
+    bias_window   = 1'b0;
+    bias_corr_max = 0;
     for (int p = 0; p < NPH; p++) begin
       bias_starts[p] = 0;
       bias_dp_sum[p] = 0;
@@ -1198,6 +1226,11 @@ module tb_dpwm;
     k_bias_warm = 4 * (1 << BIAS_SHIFT);
     run_scenario("slot bias", 16 * (1 << BIAS_SHIFT), 11, 18, 1'b0, 10'd360,
                  '{C_START, C_BIAS, C_BIAS_RUN});
+
+    // The same with the drive of one phase lost after the correction settled
+    k_lost = 4;
+    run_scenario("slot bias, drive lost", 16 * (1 << BIAS_SHIFT), 11, 18, 1'b0, 10'd360,
+                 '{C_START, C_BIAS, C_BIAS_RUN, C_BIAS_WAIT});
 
     // Everything at once, truncate and hold not always equal
     knobs_quiet();
