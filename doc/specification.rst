@@ -794,8 +794,9 @@ Because every slot takes its duty at its own point of the master period, each
 slot would otherwise see its own mean of that tone. With N = 8, P = 360 and an
 ADC every 36 ticks the tone has a period of P / 2, and the slots took mean
 duties up to 33 LSB apart from the mean. One duty LSB moves a phase current by
-Vin / (65536 x DCR), 0.37 A at 12 V and 0.5 mOhm, so that offset alone spread
-the phase currents by 85 % at 120 A. The correction gives every switching
+Vin / (65536 x DCR), 0.37 A at 12 V and 0.5 mOhm, so that 33 LSB alone moves a
+phase by 12.1 A, 81 % of the 15 A per phase at 120 A. With the DCR spread the
+measured deviation was 85 %. The correction gives every switching
 slot the same long-run mean Dp. It integrates only the differences between
 the slots, leaves the common duty to the voltage loop and adds no delay to the
 path from the error sample to the on-count.
