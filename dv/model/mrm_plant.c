@@ -103,6 +103,7 @@ static const plant_param_t plant_params[] = {
   PARAM("l", l, 0, 0),
   PARAM("cout", cout, 0, 0),
   PARAM("esr", esr, 0, 0),
+  PARAM("rload", rload, 0, 0),
   PARAM("dcr", dcr, 1, 0),
   PARAM("gain_err", gain_err, 1, 0),
   PARAM("offset", offset, 1, 0),
@@ -150,6 +151,12 @@ int plant_set(plant_t *p, const char *name, double value)
   const plant_param_t *q = plant_find(name, &index);
   char                *base;
 
+  // Presets the output capacitor, as for a pre-biased rail
+  if (strcmp(name, "vc") == 0) {
+    p->vc   = value;
+    p->vout = value;
+    return 1;
+  }
   if (!q) return 0;
   base = (char *)p + q->offset;
   if (q->is_int) {
@@ -170,6 +177,7 @@ double plant_get(plant_t *p, const char *name, int *found)
   if (strcmp(name, "vout") == 0) return p->vout;
   if (strcmp(name, "vc") == 0) return p->vc;
   if (strcmp(name, "iload") == 0) return p->iload;
+  if (strcmp(name, "iload_r") == 0) return p->rload > 0.0 ? p->vc / p->rload : 0.0;
   if (strcmp(name, "vin") == 0) return p->vin;
   if (strcmp(name, "time_us") == 0) return (double)p->cycle / p->fclk * 1e6;
   for (k = 0; k < PLANT_PHASES; k++) {
@@ -182,6 +190,11 @@ double plant_get(plant_t *p, const char *name, int *found)
       p->ipk[k] = p->il[k];
       return v;
     }
+  }
+  // any real parameter by name, as in dcr3
+  {
+    const plant_param_t *q = plant_find(name, &k);
+    if (q && !q->is_int) return ((double *)((char *)p + q->offset))[k];
   }
   *found = 0;
   return 0.0;
@@ -209,7 +222,7 @@ static void stage_step(plant_t *p, int k, int en)
 
 void plant_step(plant_t *p, int pwm, int en)
 {
-  double dt = 1.0 / p->fclk, itotal = 0.0, step;
+  double dt = 1.0 / p->fclk, itotal = 0.0, step, iout;
   int    k;
 
   for (k = 0; k < PLANT_PHASES; k++) {
@@ -249,8 +262,10 @@ void plant_step(plant_t *p, int pwm, int en)
     p->iload = p->iload - step < p->iload_target ? p->iload_target : p->iload - step;
   }
 
-  p->vc  += (itotal - p->iload) * dt / p->cout;
-  p->vout = p->vc + p->esr * (itotal - p->iload);
+  // resistive load in parallel with the current load
+  iout    = p->iload + (p->rload > 0.0 ? p->vc / p->rload : 0.0);
+  p->vc  += (itotal - iout) * dt / p->cout;
+  p->vout = p->vc + p->esr * (itotal - iout);
   p->cycle++;
 
   // converter strobes for the next cycle

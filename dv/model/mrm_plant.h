@@ -15,7 +15,7 @@ extern "C" {
 
 typedef struct {
   // parameters
-  double   fclk, vin, iload_target, slew, vref, l, cout, esr;
+  double   fclk, vin, iload_target, slew, vref, l, cout, esr, rload;
   double   dcr[PLANT_PHASES], gain_err[PLANT_PHASES], offset[PLANT_PHASES];
   double   wake_us[PLANT_PHASES], ready_fall_us;
   int      stage_fault[PLANT_PHASES], ready_stuck[PLANT_PHASES], ready_drop[PLANT_PHASES];
