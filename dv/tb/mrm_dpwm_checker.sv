@@ -124,7 +124,9 @@ module mrm_dpwm_checker
   int period_sampled_r = 360;
 
   always @(posedge i_clk) begin
-    if (master_now == period_now - PERIOD_SAMPLE_LEAD) begin
+    if (in_reset()) begin
+      period_sampled_r <= 360;
+    end else if (master_now == period_now - PERIOD_SAMPLE_LEAD) begin
       period_sampled_r <= (int'(i_cfg.period) < 360) ? 360 :
           (int'(i_cfg.period) > 900) ? 900 : int'(i_cfg.period);
     end
