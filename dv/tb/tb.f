@@ -10,4 +10,5 @@ dv/tb/mrm_tests_regs.sv
 dv/tb/mrm_tests_loop.sv
 dv/tb/mrm_tests_hint.sv
 dv/tb/mrm_tests_protect.sv
+dv/tb/mrm_tests_startup.sv
 dv/tb/tb_top.sv

@@ -135,6 +135,8 @@ module tb;
 
   mrm_tests_protect u_prot (.i_clk(i_clk));
 
+  mrm_tests_startup u_start (.i_clk(i_clk));
+
   // ---------------------------------------------------------------------------
   // Plant, stepped after each rising edge with the outputs of that cycle
   // ---------------------------------------------------------------------------
@@ -207,6 +209,11 @@ module tb;
       return 300_000;
       "vin_uv_division": return 100_000;
       "skip_soft_start": return 200_000;
+      "startup":           return 8_000_000;
+      "overload_recovery": return 400_000;
+      "overload_step":     return 600_000;
+      "spread_nobal":      return 500_000;
+      "edge_settings":     return 800_000;
       default:        return 100_000;
     endcase
   endfunction
@@ -264,6 +271,7 @@ module tb;
       "auto_count":   u_hint.auto_count();
       default:
       if (u_prot.own_test(test_name)) u_prot.run(test_name);
+      else if (u_start.own_test(test_name)) u_start.run(test_name);
       else check(0, $sformatf("unknown test %s", test_name));
     endcase
     u_lib.wait_cycles(50);

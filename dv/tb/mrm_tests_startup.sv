@@ -1,0 +1,895 @@
+// =============================================================================
+// mrm_tests_startup.sv : start-up, overload recovery and phase spread tests
+// =============================================================================
+
+module mrm_tests_startup
+  import mrm_pkg::*;
+  import mrm_reg_pkg::*;
+  import mrm_dpi_pkg::*;
+  import mrm_tb_pkg::*;
+(
+    input logic i_clk
+);
+
+  // ---------------------------------------------------------------------------
+  // Plant and units
+  // ---------------------------------------------------------------------------
+  localparam real VREF_V = 0.75;
+  localparam real CYCLES_PER_US = 360.0;
+  localparam real PLANT_L = 100.0e-9;
+  localparam real PLANT_FCLK = 360.0e6;
+  localparam int CODES_PER_A = 16;
+  localparam int ZERO_CODE = 2048;
+  localparam real RAIL_UP_US = 800.0;
+
+  // ---------------------------------------------------------------------------
+  // Start-up limits and settings
+  // ---------------------------------------------------------------------------
+  localparam real START_OVERSHOOT_V = 0.010;
+  localparam real SINK_LIMIT_A = 1.0;
+  localparam real STATIC_LIMIT_MV = 0.5;
+  localparam real SETTLE_BAND_V = 0.003;
+  localparam real SETTLE_HOLD_US = 50.0;
+  localparam real START_TIMEOUT_US = 1000.0;
+  localparam real WINDOW_US = 200.0;
+  localparam real PHASE_LIMIT_A = 60.0;
+
+  // Half the reset ramp rate charges 4 mF at about 15 A, so that one phase at 30 A
+  // stays below twice its rated current with its ripple
+  localparam int SS_STEP_START = 32;
+  localparam int ZC_TH_QUARTER_A = 16;
+
+  // Balance loop settings that meet the sharing limit. The tests with per-phase
+  // limits run with them, because the phases spread far apart without the loop.
+  localparam int BAL_KP = 1024;
+  localparam int BAL_KI = 4096;
+  localparam int BAL_LIM = 655;
+
+  // Forced conduction at 5 A per phase and 400 kHz has a valley current of about
+  // -4 A in steady state, with Vout a millivolt or two over its target. The sink
+  // check starts above this band so that it sees only an output held above target.
+  localparam real SINK_BAND_V = 0.005;
+
+  // ---------------------------------------------------------------------------
+  // Overload limits and settings
+  // ---------------------------------------------------------------------------
+  localparam real RECOVERY_OVERSHOOT_V = 0.020;
+  localparam real BASE_LOAD_A = 120.0;
+  localparam real LIMIT_MARGIN_A = 3.5;
+  localparam real OVERLOAD_FACTOR = 1.4;
+  localparam real LOAD_SLEW_A_PER_US = 50.0;
+  localparam real RECOVERY_US = 250.0;
+  localparam real SAG_MIN_V = 0.030;
+  localparam real BALANCE_SETTLE_US = 200.0;
+  localparam int UV_OFF = 'h0004_0200;
+  localparam int OC_NEVER = 0;
+
+  // Unhinted step: thresholds that take two phases at 40 A and all eight once two
+  // phases run at their limit
+  localparam real STEP_FROM_A = 40.0;
+  localparam real STEP_TO_A = 200.0;
+  localparam real ADD_TH2_A = 25.0;
+  localparam real ADD_TH3_A = 47.0;
+
+  // ---------------------------------------------------------------------------
+  // Phase spread limit without the balance loop
+  // ---------------------------------------------------------------------------
+  // +-10 % DCR alone gives +11.1 % and -9.1 %. The limit keeps a margin over that.
+  localparam real SPREAD_LIMIT_PCT = 15.0;
+
+  // ---------------------------------------------------------------------------
+  // Test selection
+  // ---------------------------------------------------------------------------
+  function automatic bit own_test(input string name);
+    case (name)
+      "startup", "overload_recovery", "overload_step", "spread_nobal", "edge_settings": return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic longint now();
+    return tb.cycle;
+  endfunction
+
+  function automatic real us_since(input longint at);
+    return real'(now() - at) / CYCLES_PER_US;
+  endfunction
+
+  function automatic int limit_code(input real amps);
+    return ZERO_CODE + int'(amps * CODES_PER_A);
+  endfunction
+
+  function automatic real max_real(input real a, input real b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic real abs_real(input real a);
+    return (a < 0.0) ? -a : a;
+  endfunction
+
+  // Half the peak-to-peak inductor ripple of a phase at Vref
+  function automatic real half_ripple(input int period, input real vin);
+    real duty;
+    duty = VREF_V / vin;
+    return (vin - VREF_V) * duty * real'(period) / PLANT_FCLK / PLANT_L / 2.0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Output and phase current monitor
+  // ---------------------------------------------------------------------------
+  bit     mon_on = 0;
+  real    mon_target;
+  real    mon_vmax;
+  real    mon_vmin;
+  real    mon_il_max;
+  real    mon_il_max_phase  [NPH];
+  real    mon_sink_min;
+  real    mon_sink_band_min;
+  longint mon_il_max_at;
+  int     mon_il_max_state;
+  longint mon_closed_at;
+  longint mon_last_out_at;
+  real    mon_il_sum        [NPH];
+  longint mon_samples;
+  int     mon_trim_min      [NPH];
+  int     mon_trim_max      [NPH];
+  int     mon_fast_rises;
+  bit     mon_fast_r = 0;
+
+  task automatic mon_start(input real target);
+    mon_target        = target;
+    mon_vmax          = -1.0e9;
+    mon_vmin          = 1.0e9;
+    mon_il_max        = -1.0e9;
+    mon_sink_min      = 0.0;
+    mon_sink_band_min = 0.0;
+    mon_closed_at     = -1;
+    mon_il_max_at     = now();
+    mon_il_max_state  = 0;
+    mon_last_out_at   = now();
+    mon_fast_rises    = 0;
+    for (int p = 0; p < NPH; p++) begin
+      mon_il_max_phase[p] = -1.0e9;
+      mon_trim_min[p]     = 1 << 20;
+      mon_trim_max[p]     = -(1 << 20);
+    end
+    mon_clear_sums();
+    mon_on = 1;
+  endtask
+
+  function automatic void mon_clear_sums();
+    for (int p = 0; p < NPH; p++) mon_il_sum[p] = 0.0;
+    mon_samples = 0;
+  endfunction
+
+  always @(posedge i_clk) begin : output_monitor
+    real v;
+    real il;
+    if (mon_on) begin
+      v = mrm_plant_get("vout");
+      if (v > mon_vmax) mon_vmax = v;
+      if (v < mon_vmin && tb.u_dut.rail_run) mon_vmin = v;
+      for (int p = 0; p < NPH; p++) begin
+        il = mrm_plant_get(tb.u_lib.il_name[p]);
+        if (il > mon_il_max) begin
+          mon_il_max       = il;
+          mon_il_max_at    = now();
+          mon_il_max_state = int'(tb.u_dut.loop_state);
+        end
+        if (il > mon_il_max_phase[p]) mon_il_max_phase[p] = il;
+        if (v > mon_target && il < mon_sink_min) mon_sink_min = il;
+        if (v > mon_target + SINK_BAND_V && il < mon_sink_band_min) mon_sink_band_min = il;
+        mon_il_sum[p] += il;
+        if (int'(tb.u_dut.trim[p]) < mon_trim_min[p]) mon_trim_min[p] = int'(tb.u_dut.trim[p]);
+        if (int'(tb.u_dut.trim[p]) > mon_trim_max[p]) mon_trim_max[p] = int'(tb.u_dut.trim[p]);
+      end
+      mon_samples++;
+      if (tb.u_dut.fast && !mon_fast_r) mon_fast_rises++;
+      if (mon_closed_at < 0 && tb.u_dut.loop_state == LOOP_CLOSED) mon_closed_at = now();
+      if (mon_closed_at < 0 || abs_real(v - mon_target) > SETTLE_BAND_V) mon_last_out_at = now();
+    end
+    mon_fast_r = tb.u_dut.fast;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Resistive load blend
+  // ---------------------------------------------------------------------------
+  // The plant's current load is stepped every few cycles together with its
+  // resistive load, so that one moves from a current to a resistance at a slew.
+  localparam int BLEND_STEP = 9;
+
+  task automatic blend_load(input real amps_from, input real amps_to, input real ohms_from,
+                            input real ohms_to, input real us);
+    int  steps;
+    real f;
+    real g;
+    real g_from;
+    real g_to;
+    g_from = (ohms_from > 0.0) ? 1.0 / ohms_from : 0.0;
+    g_to   = (ohms_to > 0.0) ? 1.0 / ohms_to : 0.0;
+    steps  = int'(us * CYCLES_PER_US) / BLEND_STEP;
+    if (steps < 1) steps = 1;
+    mrm_plant_set("slew", 1.0e3);
+    for (int k = 1; k <= steps; k++) begin
+      f = real'(k) / real'(steps);
+      g = g_from + (g_to - g_from) * f;
+      mrm_plant_set("iload", amps_from + (amps_to - amps_from) * f);
+      mrm_plant_set("rload", (g > 0.0) ? 1.0 / g : 0.0);
+      tb.u_lib.wait_cycles(BLEND_STEP);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Shared steps
+  // ---------------------------------------------------------------------------
+  task automatic wait_vin_seen();
+    data_t data;
+    for (int k = 0; k < 100; k++) begin
+      tb.u_lib.rd(A_STATUS, data);
+      if (!data[4]) break;
+      tb.u_lib.wait_cycles(100);
+    end
+    check(!data[4], "STATUS VIN_UV set before RAIL_EN");
+  endtask
+
+  // The write follows an update at once, so that no update accepted in OFF is in
+  // flight when the loop leaves OFF. The top checker reports such an update as a
+  // loop-state mismatch.
+  task automatic write_rail_en();
+    longint deadline;
+    deadline = now() + 200;
+    while (!tb.u_dut.duty_valid && now() < deadline) @(posedge i_clk);
+    tb.u_axi.zero_delay = 1;
+    tb.u_lib.wr(A_CTRL, tb.u_lib.ctrl_word(1));
+    tb.u_axi.zero_delay = 0;
+  endtask
+
+  task automatic wait_closed(input real timeout_us, output bit ok);
+    tb.u_lib.wait_loop_state(LOOP_CLOSED, timeout_us, ok);
+    check(ok, $sformatf("loop not CLOSED within %.0f us of RAIL_EN", timeout_us));
+  endtask
+
+  task automatic rail_start(output bit ok);
+    wait_vin_seen();
+    write_rail_en();
+    wait_closed(RAIL_UP_US, ok);
+  endtask
+
+  task automatic set_balance();
+    tb.u_lib.bal_gain = (BAL_KI << 16) | BAL_KP;
+    tb.u_lib.bal_lim  = BAL_LIM;
+  endtask
+
+  task automatic write_limits(input real amps);
+    for (int p = 0; p < NPH; p++)
+      tb.u_lib.wr(A_OCL_BASE + addr_t'(4 * p), data_t'(limit_code(amps)));
+  endtask
+
+  // An update in flight when the rail stops writes nothing and is not compared,
+  // and one more may be in flight at the end
+  function automatic bit model_ran_ok(input longint checked, input longint model_updates,
+                                      input bit stopped);
+    return model_updates > 0 && checked + 1 + (stopped ? 1 : 0) >= model_updates;
+  endfunction
+
+  function automatic bit rail_stopped();
+    return tb.u_dut.rail_cause != 0;
+  endfunction
+
+  task automatic check_model(input string what);
+    longint model_updates;
+    model_updates = mrm_ref_comp_get("updates");
+    check(model_ran_ok(tb.u_dut.u_checker.updates_checked, model_updates, rail_stopped()),
+          $sformatf(
+          "%s: %0d updates checked against the model, model ran %0d",
+          what,
+          tb.u_dut.u_checker.updates_checked,
+          model_updates
+          ));
+  endtask
+
+  // After a rail trip the load comes off, and the output is not measured further
+  task automatic measure_if_running(input string what, output string error_text,
+                                    output real error_mv);
+    real mean;
+    real vmin;
+    real vmax;
+    error_mv = 0.0;
+    if (rail_stopped()) begin
+      tb.u_lib.set_load(0.0, 1000.0, 0);
+      mrm_plant_set("rload", 0.0);
+      error_text = "not measured";
+      check(0, $sformatf("%s: rail stopped, RAIL_CAUSE 0x%0h", what, tb.u_dut.rail_cause));
+      return;
+    end
+    tb.u_lib.measure(WINDOW_US, mean, vmin, vmax);
+    error_mv   = (mean - VREF_V) * 1.0e3;
+    error_text = $sformatf("%+.3f mV", error_mv);
+    check(abs_real(error_mv) <= STATIC_LIMIT_MV, $sformatf(
+          "%s: mean error %+.3f mV over %.0f us", what, error_mv, WINDOW_US));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // startup: soft start from 0 V or a pre-biased output
+  // ---------------------------------------------------------------------------
+  real worst_overshoot_mv;
+  real worst_sink_a;
+  real worst_il_max_a;
+  real worst_error_mv;
+  real worst_settle_us;
+  int  starts_failed;
+  int  starts_unsettled;
+
+  task automatic one_start(input int index, input int count, input real prebias, input int period,
+                           input bit skip, input real amps, input real vin);
+    bit ok;
+    bit settled;
+    int fails_before;
+    int checked_before;
+    longint rail_at;
+    longint deadline;
+    longint model_updates;
+    real reference;
+    real overshoot_mv;
+    real error_mv;
+    string error_text;
+    real settle_us;
+    real closed_us;
+    string what;
+
+    what = $sformatf(
+        "start %0d: %0d ph from %.2f V, P %0d, skip %0d, %.0f A/ph, Vin %.1f V",
+        index,
+        count,
+        prebias,
+        period,
+        skip,
+        amps,
+        vin
+    );
+
+    // Fresh block and plant
+    tb.u_lib.hold_reset();
+    tb.u_lib.wait_cycles(4);
+    mrm_plant_init(tb.seed * 1000 + index);
+    tb.u_lib.reset_dut(8);
+    fails_before   = fail_count;
+    checked_before = tb.u_dut.u_checker.updates_checked;
+
+    // Settings
+    tb.u_lib.set_defaults();
+    tb.u_lib.n_phase = count;
+    tb.u_lib.period  = period;
+    tb.u_lib.vin     = vin;
+    tb.u_lib.skip_en = skip;
+    tb.u_lib.ss_step = SS_STEP_START;
+    tb.u_lib.zc_th   = ZC_TH_QUARTER_A;
+    set_balance();
+    tb.u_lib.configure();
+    write_limits(PHASE_LIMIT_A);
+    wait_vin_seen();
+
+    // Pre-bias and a load that draws the per-phase current at Vref. The load is a
+    // resistance, so that it takes nothing at 0 V and a pre-bias decays through it.
+    // OV_CFG and UV_CFG keep their reset values, also over a pre-bias.
+    while (!tb.u_dut.duty_valid) @(posedge i_clk);
+    mrm_plant_set("vc", prebias);
+    mrm_plant_set("rload", VREF_V / (amps * real'(count)));
+    mon_start(VREF_V);
+    rail_at = now();
+    tb.u_axi.zero_delay = 1;
+    tb.u_lib.wr(A_CTRL, tb.u_lib.ctrl_word(1));
+    tb.u_axi.zero_delay = 0;
+
+    // Close, then settle within the band for SETTLE_HOLD_US
+    settled = 0;
+    deadline = rail_at + longint'(START_TIMEOUT_US * CYCLES_PER_US);
+    while (!settled && !rail_stopped() && now() < deadline) begin
+      tb.u_lib.wait_cycles(100);
+      settled = mon_closed_at >= 0 && us_since(mon_last_out_at) >= SETTLE_HOLD_US;
+    end
+    ok = mon_closed_at >= 0;
+    closed_us = ok ? real'(mon_closed_at - rail_at) / CYCLES_PER_US : -1.0;
+    settle_us = settled ? real'(mon_last_out_at - rail_at) / CYCLES_PER_US : -1.0;
+    measure_if_running(what, error_text, error_mv);
+    mon_on = 0;
+
+    // Figures
+    reference    = max_real(VREF_V, prebias);
+    overshoot_mv  = (mon_vmax - reference) * 1.0e3;
+    model_updates = mrm_ref_comp_get("updates");
+    $display(
+        "figure: %s: peak %.4f V (%+.2f mV over %.3f V), lowest phase current above target %.2f A (%.2f A above target + %.0f mV), peak phase current %.1f A at %.1f us (loop state %0d), closed %.1f us, settled %.1f us, mean error %s, %0d updates checked",
+        what, mon_vmax, overshoot_mv, reference, mon_sink_min, mon_sink_band_min,
+        SINK_BAND_V * 1.0e3, mon_il_max, real'(mon_il_max_at - rail_at) / CYCLES_PER_US,
+        mon_il_max_state, closed_us, settle_us, error_text,
+        tb.u_dut.u_checker.updates_checked - checked_before);
+
+    // Checks
+    check(ok, $sformatf("%s: loop not CLOSED within %.0f us", what, START_TIMEOUT_US));
+    check(settled, $sformatf(
+          "%s: Vout not within %.0f mV of %.3f V for %.0f us by %.0f us after RAIL_EN",
+          what,
+          SETTLE_BAND_V * 1.0e3,
+          VREF_V,
+          SETTLE_HOLD_US,
+          START_TIMEOUT_US
+          ));
+    check(overshoot_mv <= START_OVERSHOOT_V * 1.0e3, $sformatf(
+          "%s: Vout %.4f V, %.2f mV over %.3f V", what, mon_vmax, overshoot_mv, reference));
+    check(mon_sink_band_min >= -SINK_LIMIT_A, $sformatf(
+          "%s: a phase sank %.2f A with Vout over its target", what, -mon_sink_band_min));
+    check(mon_il_max < PHASE_LIMIT_A, $sformatf(
+          "%s: phase current %.1f A reached the %.0f A limit", what, mon_il_max, PHASE_LIMIT_A));
+    tb.u_lib.check_no_fault(what);
+    check(model_ran_ok(
+          tb.u_dut.u_checker.updates_checked - checked_before, model_updates, rail_stopped()),
+          $sformatf(
+          "%s: %0d updates checked, model ran %0d",
+          what,
+          tb.u_dut.u_checker.updates_checked - checked_before,
+          model_updates
+          ));
+
+    // Worst figures of the line
+    if (overshoot_mv > worst_overshoot_mv) worst_overshoot_mv = overshoot_mv;
+    if (mon_sink_band_min < worst_sink_a) worst_sink_a = mon_sink_band_min;
+    if (mon_il_max > worst_il_max_a) worst_il_max_a = mon_il_max;
+    if (abs_real(error_mv) > abs_real(worst_error_mv)) worst_error_mv = error_mv;
+    if (!settled) starts_unsettled++;
+    else if (settle_us > worst_settle_us) worst_settle_us = settle_us;
+    if (fail_count != fails_before) starts_failed++;
+  endtask
+
+  task automatic startup();
+    int count;
+    real prebias;
+    int periods[2] = '{900, 360};
+    real loads[2] = '{5.0, 30.0};
+    real vins[2] = '{10.8, 13.2};
+    int index;
+    int only;
+
+    count              = tb.u_loop.arg_int("NPH", 1);
+    prebias            = tb.u_loop.arg_real("PREBIAS", 0.0);
+    only               = tb.u_loop.arg_int("START", -1);
+    worst_overshoot_mv = -1.0e9;
+    worst_sink_a       = 0.0;
+    worst_il_max_a     = 0.0;
+    worst_error_mv     = 0.0;
+    worst_settle_us    = 0.0;
+    starts_failed      = 0;
+    starts_unsettled   = 0;
+    index              = 0;
+    foreach (periods[f])
+      for (int skip = 1; skip >= 0; skip--)
+        foreach (loads[l])
+          foreach (vins[v]) begin
+            if (only < 0 || only == index)
+              one_start(index, count, prebias, periods[f], skip[0], loads[l], vins[v]);
+            index++;
+          end
+    $display(
+        "figure: startup %0d ph from %.2f V: %0d of %0d starts failed, %0d not settled, worst overshoot %+.2f mV, worst sink %.2f A, peak phase current %.1f A, worst mean error %+.3f mV, latest settling %.1f us",
+        count, prebias, starts_failed, index, starts_unsettled, worst_overshoot_mv, worst_sink_a,
+        worst_il_max_a, worst_error_mv, worst_settle_us);
+    tb.u_loop.report_checker();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // overload_recovery: cycle-by-cycle limit for a while, then back to 120 A
+  // ---------------------------------------------------------------------------
+  // Each limit sits LIMIT_MARGIN_A over the peak current of its phase at 120 A, so
+  // the phases deliver about 8 x (15 A + LIMIT_MARGIN_A) in current limit. The
+  // overload is a resistance that draws OVERLOAD_FACTOR times that at Vref, so
+  // the output sags to where the resistance takes what the limits deliver.
+  task automatic overload_recovery();
+    bit ok;
+    int period;
+    real hold_us;
+    real limit_a;
+    real limits[8];
+    real capacity_a;
+    real ohms;
+    real sag_vmin;
+    real overshoot_mv;
+    real error_mv;
+    string error_text;
+    real recovered_us;
+    real il_now;
+    longint fall_at;
+    string what;
+    bit truncated;
+
+    period  = tb.u_loop.arg_int("PERIOD", 360);
+    hold_us = tb.u_loop.arg_real("OVERLOAD_US", 15.0);
+    what    = $sformatf("overload_recovery P %0d, %.0f us", period, hold_us);
+    tb.u_lib.set_defaults();
+    tb.u_lib.n_phase = 8;
+    tb.u_lib.period  = period;
+    tb.u_lib.uv_cfg  = UV_OFF;
+    set_balance();
+    tb.u_lib.configure();
+    rail_start(ok);
+    if (!ok) return;
+    tb.u_lib.wr(A_OC_CFG, OC_NEVER);
+    tb.u_lib.set_load(BASE_LOAD_A, 5.0, 1);
+    tb.u_lib.wait_us(BALANCE_SETTLE_US);
+
+    // Each limit LIMIT_MARGIN_A over the peak current of its phase at 120 A
+    mon_start(VREF_V);
+    tb.u_lib.wait_us(20.0);
+    mon_on  = 0;
+    limit_a = 0.0;
+    for (int p = 0; p < 8; p++) begin
+      limits[p] = mon_il_max_phase[p] + LIMIT_MARGIN_A;
+      tb.u_lib.wr(A_OCL_BASE + addr_t'(4 * p), data_t'(limit_code(limits[p])));
+      limit_a = max_real(limit_a, limits[p]);
+    end
+    mon_start(VREF_V);
+    tb.u_lib.wait_us(20.0);
+    mon_on = 0;
+    truncated = 0;
+    for (int p = 0; p < 8; p++) if (mon_il_max_phase[p] >= limits[p]) truncated = 1;
+    $display(
+        "figure: %s: limits %.1f A and below, peak phase current %.1f A at %.0f A (%.1f A from the mean and half the ripple)",
+        what, limit_a, mon_il_max, BASE_LOAD_A, BASE_LOAD_A / 8.0 + half_ripple(
+        period, tb.u_lib.vin));
+    check(!truncated, $sformatf(
+          "%s: stimulus: a phase reached its limit at %.0f A", what, BASE_LOAD_A));
+
+    // Overload
+    capacity_a = 8.0 * (BASE_LOAD_A / 8.0 + LIMIT_MARGIN_A);
+    ohms = VREF_V / (OVERLOAD_FACTOR * capacity_a);
+    mon_start(VREF_V);
+    blend_load(BASE_LOAD_A, 0.0, 0.0, ohms,
+               (OVERLOAD_FACTOR * capacity_a - BASE_LOAD_A) / LOAD_SLEW_A_PER_US);
+    tb.u_lib.wait_us(hold_us - (OVERLOAD_FACTOR * capacity_a - BASE_LOAD_A) / LOAD_SLEW_A_PER_US);
+    mon_on = 0;
+    sag_vmin = mon_vmin;
+    truncated = 1;
+    for (int p = 0; p < 8; p++) if (mon_il_max_phase[p] < limits[p]) truncated = 0;
+    $display(
+        "figure: %s: %.2f mOhm overload (%.0f A at Vref), Vout down to %.4f V, peak phase current %.1f A",
+        what, ohms * 1.0e3, VREF_V / ohms, sag_vmin, mon_il_max);
+    check(truncated, $sformatf("%s: stimulus: a phase never reached its limit", what));
+    check(VREF_V - sag_vmin >= SAG_MIN_V, $sformatf(
+          "%s: stimulus: Vout only down to %.4f V in the overload", what, sag_vmin));
+
+    // Back to 120 A
+    il_now = mrm_plant_get("vc") / ohms;
+    mon_start(VREF_V);
+    fall_at = now();
+    blend_load(0.0, BASE_LOAD_A, ohms, 0.0, abs_real(il_now - BASE_LOAD_A) / LOAD_SLEW_A_PER_US);
+    tb.u_lib.wait_us(RECOVERY_US);
+    mon_on = 0;
+    overshoot_mv = (mon_vmax - VREF_V) * 1.0e3;
+    recovered_us = real'(mon_last_out_at - fall_at) / CYCLES_PER_US;
+    measure_if_running(what, error_text, error_mv);
+    $display(
+        "figure: %s: recovery overshoot %+.2f mV (Vout up to %.4f V), within %.0f mV %.1f us after the fall began, mean error %s",
+        what, overshoot_mv, mon_vmax, SETTLE_BAND_V * 1.0e3, recovered_us, error_text);
+    check(overshoot_mv <= RECOVERY_OVERSHOOT_V * 1.0e3, $sformatf(
+          "%s: recovery overshoot %.2f mV", what, overshoot_mv));
+    tb.u_lib.check_no_fault(what);
+    check_model(what);
+    tb.u_loop.report_checker();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // overload_step: unhinted 40 to 200 A step on two phases, limited per phase
+  // ---------------------------------------------------------------------------
+  task automatic overload_step();
+    bit ok;
+    real limit_a;
+    real pre_mean;
+    real vmin;
+    real vmax;
+    real overshoot_mv;
+    real error_mv;
+    string error_text;
+    data_t status;
+    logic [NPH-1:0] on_at_step;
+    bit truncated;
+    string what;
+
+    what = "overload_step";
+    tb.u_hint.auto_defaults(25);
+    tb.u_hint.add_th[2] = int'(ADD_TH2_A * 64.0);
+    for (int n = 3; n <= 8; n++) tb.u_hint.add_th[n] = int'((ADD_TH3_A + real'(n - 3)) * 64.0);
+    tb.u_lib.uv_cfg = UV_OFF;
+    set_balance();
+    tb.u_hint.bring_up(ok);
+    if (!ok) return;
+    tb.u_hint.set_ctrl(1, 0);
+    tb.u_lib.wr(A_OC_CFG, OC_NEVER);
+    limit_a = STEP_TO_A / 8.0 + half_ripple(tb.u_lib.period, tb.u_lib.vin) + LIMIT_MARGIN_A;
+    write_limits(limit_a);
+
+    // Two phases at 40 A
+    tb.u_lib.set_load(STEP_FROM_A, 5.0, 1);
+    tb.u_loop.wait_switching(2, 100.0, ok);
+    tb.u_hint.open_count(2, 400.0, ok);
+    tb.u_lib.wait_us(20.0);
+    tb.u_lib.rd(A_STATUS, status);
+    check(int'(status[11:8]) == 2, $sformatf("%s: STATUS 0x%08h before the step", what, status));
+    tb.u_lib.measure(10.0, pre_mean, vmin, vmax);
+
+    // Step at 1 A/ns
+    on_at_step = tb.u_dut.rank_on_full;
+    mon_start(VREF_V);
+    tb.u_lib.set_load(STEP_TO_A, 1000.0, 0);
+    tb.u_lib.wait_us(RECOVERY_US);
+    mon_on = 0;
+    truncated = mon_il_max_phase[0] >= limit_a && mon_il_max_phase[1] >= limit_a;
+    overshoot_mv = (mon_vmax - VREF_V) * 1.0e3;
+    tb.u_lib.rd(A_STATUS, status);
+    $display(
+        "figure: %s: limit %.1f A per phase, %0d ranks ON at the step, Vout %.4f V before, down to %.4f V, recovery overshoot %+.2f mV (Vout up to %.4f V), %0d phases switching after",
+        what, limit_a, $countones(on_at_step), pre_mean, mon_vmin, overshoot_mv, mon_vmax,
+        status[11:8]);
+    check(truncated, $sformatf(
+          "%s: stimulus: phases 0 and 1 peaked at %.1f A and %.1f A",
+          what,
+          mon_il_max_phase[0],
+          mon_il_max_phase[1]
+          ));
+    check(int'(status[11:8]) == 8, $sformatf(
+          "%s: %0d phases switching after the step", what, status[11:8]));
+    check(overshoot_mv <= RECOVERY_OVERSHOOT_V * 1.0e3, $sformatf(
+          "%s: recovery overshoot %.2f mV", what, overshoot_mv));
+    measure_if_running(what, error_text, error_mv);
+    $display("figure: %s: mean error %s at %.0f A after the recovery", what, error_text, STEP_TO_A);
+    tb.u_lib.check_no_fault(what);
+    check_model(what);
+    tb.u_loop.report_checker();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // spread_nobal: phase current spread with the balance loop off
+  // ---------------------------------------------------------------------------
+  bit     share_on = 0;
+  real    share_sum    [NPH];
+  longint share_count;
+
+  always @(posedge i_clk) begin : share_sampler
+    if (share_on) begin
+      for (int p = 0; p < NPH; p++) share_sum[p] += mrm_plant_get(tb.u_lib.il_name[p]);
+      share_count++;
+    end
+  end
+
+  task automatic measure_spread(input real load, output real worst);
+    real il[NPH];
+    real inv_dcr[NPH];
+    real mean;
+    real inv_mean;
+    real dev;
+    real dcr_dev;
+    string text;
+    for (int p = 0; p < NPH; p++) share_sum[p] = 0.0;
+    share_count = 0;
+    share_on = 1;
+    tb.u_lib.wait_us(100.0);
+    share_on = 0;
+    mean = 0.0;
+    inv_mean = 0.0;
+    for (int p = 0; p < NPH; p++) begin
+      il[p] = share_sum[p] / real'(share_count);
+      inv_dcr[p] = 1.0 / mrm_plant_get($sformatf("dcr%0d", p));
+      mean += il[p] / NPH;
+      inv_mean += inv_dcr[p] / NPH;
+    end
+
+    // Same switch-node voltage on every phase: each current goes as 1 / DCR
+    worst = 0.0;
+    for (int p = 0; p < NPH; p++) begin
+      dev = (il[p] - mean) / mean * 100.0;
+      dcr_dev = (inv_dcr[p] / inv_mean - 1.0) * 100.0;
+      $display(
+          "figure: spread at %.0f A: phase %0d slot %0d DCR %.4f mOhm: %.3f A, %+.2f %% from the mean, %+.2f %% from DCR alone, rest %+.2f %%",
+          load, p, tb.u_dut.slot[p], 1.0e3 / inv_dcr[p], il[p], dev, dcr_dev, dev - dcr_dev);
+      if (abs_real(dev) > worst) worst = abs_real(dev);
+    end
+    $display(
+        "figure: spread at %.0f A with the balance loop off: per-phase mean %.3f A, worst %.2f %% (limit %.1f %%)",
+        load, mean, worst, SPREAD_LIMIT_PCT);
+  endtask
+
+  task automatic spread_nobal();
+    bit ok;
+    real loads[$];
+    real worst;
+    data_t data;
+
+    tb.u_lib.set_defaults();
+    tb.u_lib.n_phase = 8;
+    tb.u_loop.arg_list("LOADS", "120,240", loads);
+    tb.u_hint.inject_mismatch();
+    tb.u_lib.configure();
+    rail_start(ok);
+    if (!ok) return;
+    tb.u_lib.calibrate_imon(24.0, 160.0);
+    tb.u_lib.rd(A_BAL_GAIN, data);
+    check(data == 0, $sformatf("BAL_GAIN 0x%08h, expected the balance loop off", data));
+    foreach (loads[k]) begin
+      tb.u_lib.set_load(loads[k], 5.0, 1);
+      tb.u_lib.wait_us(100.0);
+      measure_spread(loads[k], worst);
+      check(worst <= SPREAD_LIMIT_PCT, $sformatf(
+            "phase current %.2f %% from the per-phase mean at %.0f A with the balance loop off",
+            worst,
+            loads[k]
+            ));
+    end
+    tb.u_lib.check_no_fault("end of spread_nobal");
+    tb.u_loop.report_checker();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // edge_settings: balance and fast-path settings at the edges of their range
+  // ---------------------------------------------------------------------------
+  localparam real EDGE_VIN = 13.2;
+  localparam real EDGE_LOW_A = 120.0;
+  localparam real EDGE_HIGH_A = 240.0;
+  localparam real EDGE_SETTLE_US = 300.0;
+  localparam int EDGE_WINDOWS = 10;
+  localparam real EDGE_SUB_US = 10.0;
+
+  // Ten LSB of the error ADC. The switching ripple of eight phases is far below it.
+  localparam real VOUT_RIPPLE_LIMIT_V = 0.005;
+
+  // Settled at a steady load: Vout and trim ripple, the mean error and fast-path
+  // rises are checked. The swing of each phase's share over EDGE_WINDOWS
+  // sub-windows is reported only, because the trims move faster than it shows.
+  task automatic edge_steady(input string what, input int bal_lim);
+    real mean;
+    real share_pct;
+    real share_lo[NPH];
+    real share_hi[NPH];
+    real share_swing;
+    real error_mv;
+    string error_text;
+    int trim_swing;
+
+    for (int p = 0; p < NPH; p++) begin
+      share_lo[p] = 1.0e9;
+      share_hi[p] = -1.0e9;
+    end
+    mon_start(VREF_V);
+    for (int w = 0; w < EDGE_WINDOWS; w++) begin
+      mon_clear_sums();
+      tb.u_lib.wait_us(EDGE_SUB_US);
+      mean = 0.0;
+      for (int p = 0; p < NPH; p++) mean += mon_il_sum[p] / real'(mon_samples) / NPH;
+      for (int p = 0; p < NPH; p++) begin
+        share_pct = (mon_il_sum[p] / real'(mon_samples) - mean) / mean * 100.0;
+        if (share_pct < share_lo[p]) share_lo[p] = share_pct;
+        if (share_pct > share_hi[p]) share_hi[p] = share_pct;
+      end
+    end
+    mon_on = 0;
+    share_swing = 0.0;
+    trim_swing = 0;
+    for (int p = 0; p < NPH; p++) begin
+      share_swing = max_real(share_swing, share_hi[p] - share_lo[p]);
+      if (mon_trim_max[p] - mon_trim_min[p] > trim_swing)
+        trim_swing = mon_trim_max[p] - mon_trim_min[p];
+    end
+    $display(
+        "figure: %s: Vout ripple %.2f mV p-p, trim ripple %0d LSB p-p (BAL_LIM %0d), share swing %.2f %%, %0d fast-path rises",
+        what, (mon_vmax - mon_vmin) * 1.0e3, trim_swing, bal_lim, share_swing, mon_fast_rises);
+    check(mon_vmax - mon_vmin <= VOUT_RIPPLE_LIMIT_V, $sformatf(
+          "%s: Vout ripple %.2f mV p-p", what, (mon_vmax - mon_vmin) * 1.0e3));
+    check(trim_swing <= bal_lim, $sformatf(
+          "%s: trims swing %0d LSB, over half their range", what, trim_swing));
+    check(mon_fast_rises == 0, $sformatf(
+          "%s: fast path rose %0d times at a steady load", what, mon_fast_rises));
+    measure_if_running(what, error_text, error_mv);
+    $display("figure: %s: mean error %s", what, error_text);
+  endtask
+
+  // Load step at 1 A/ns, then the time until Vout stays in the band
+  task automatic edge_step(input string what, input real amps);
+    longint step_at;
+    longint deadline;
+    bit settled;
+    mon_start(VREF_V);
+    step_at = now();
+    tb.u_lib.set_load(amps, 1000.0, 0);
+    deadline = step_at + longint'(EDGE_SETTLE_US * CYCLES_PER_US);
+    settled  = 0;
+    while (!settled && now() < deadline) begin
+      tb.u_lib.wait_cycles(100);
+      settled = us_since(mon_last_out_at) >= SETTLE_HOLD_US;
+    end
+    mon_on = 0;
+    $display(
+        "figure: %s: Vout %.4f..%.4f V, settled within %.0f mV %.1f us after the step, %0d fast-path rises",
+        what, mon_vmin, mon_vmax, SETTLE_BAND_V * 1.0e3,
+        real'(mon_last_out_at - step_at) / CYCLES_PER_US, mon_fast_rises);
+    check(settled, $sformatf(
+          "%s: Vout not within %.0f mV for %.0f us by %.0f us after the step",
+          what,
+          SETTLE_BAND_V * 1.0e3,
+          SETTLE_HOLD_US,
+          EDGE_SETTLE_US
+          ));
+  endtask
+
+  task automatic edge_settings();
+    bit ok;
+    int kp;
+    int ki;
+    int lim;
+    int max_on;
+    int holdoff;
+    real loads[3];
+    string what;
+
+    tb.u_lib.set_defaults();
+    tb.u_lib.n_phase = 8;
+    tb.u_lib.vin = EDGE_VIN;
+    tb.u_lib.period = tb.u_loop.arg_int("PERIOD", 360);
+    kp = tb.u_loop.arg_int("BAL_KP", 0);
+    ki = tb.u_loop.arg_int("BAL_KI", 0);
+    lim = tb.u_loop.arg_int("BAL_LIM", 0);
+    max_on = tb.u_loop.arg_int("FP_MAX_ON", 'h40);
+    holdoff = tb.u_loop.arg_int("FP_HOLDOFF", 'h40);
+    tb.u_lib.bal_gain = (ki << 16) | kp;
+    tb.u_lib.bal_lim = lim;
+    tb.u_lib.fp_entry = tb.u_loop.arg_int("FP_ENTRY", 'hFFFF);
+    tb.u_lib.fp_exit = tb.u_loop.arg_int("FP_EXIT", 0);
+    tb.u_lib.fp_slope = tb.u_loop.arg_int("FP_SLOPE", 'hFFFF);
+    tb.u_lib.slope_en = tb.u_loop.arg_int("SLOPE_EN", 0) != 0;
+    tb.u_lib.fp_time = (holdoff << 16) | max_on;
+    what = $sformatf(
+        "edge P %0d, BAL_KP %0d BAL_KI %0d BAL_LIM %0d, FP_ENTRY %0d FP_EXIT %0d FP_SLOPE %0d SLOPE_EN %0d FP_MAX_ON %0d FP_HOLDOFF %0d",
+        tb.u_lib.period,
+        kp,
+        ki,
+        lim,
+        tb.u_lib.fp_entry,
+        tb.u_lib.fp_exit,
+        tb.u_lib.fp_slope,
+        tb.u_lib.slope_en,
+        max_on,
+        holdoff
+    );
+    $display("%s", what);
+    tb.u_hint.inject_mismatch();
+    tb.u_lib.configure();
+    rail_start(ok);
+    if (!ok) return;
+    tb.u_lib.calibrate_imon(24.0, 160.0);
+
+    tb.u_lib.set_load(EDGE_LOW_A, 5.0, 1);
+    tb.u_lib.wait_us(BALANCE_SETTLE_US);
+    // Steady, step up, steady, step down, steady, ending at a rail trip
+    loads[0] = EDGE_LOW_A;
+    loads[1] = EDGE_HIGH_A;
+    loads[2] = EDGE_LOW_A;
+    for (int k = 0; k < 3 && !rail_stopped(); k++) begin
+      if (k > 0) edge_step($sformatf("edge step %.0f to %.0f A", loads[k-1], loads[k]), loads[k]);
+      if (!rail_stopped()) edge_steady($sformatf("edge at %.0f A", loads[k]), lim);
+    end
+    tb.u_lib.check_no_fault("end of edge_settings");
+    check_model("edge_settings");
+    tb.u_loop.report_checker();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Dispatch
+  // ---------------------------------------------------------------------------
+  task automatic run(input string name);
+    case (name)
+      "startup":           startup();
+      "overload_recovery": overload_recovery();
+      "overload_step":     overload_step();
+      "spread_nobal":      spread_nobal();
+      "edge_settings":     edge_settings();
+      default:             check(0, $sformatf("unknown start-up test %s", name));
+    endcase
+  endtask
+
+endmodule
