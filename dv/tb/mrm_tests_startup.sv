@@ -39,11 +39,12 @@ module mrm_tests_startup
   localparam int SS_STEP_START = 32;
   localparam int ZC_TH_QUARTER_A = 16;
 
-  // Balance loop settings that meet the sharing limit. The tests with per-phase
-  // limits run with them, because the phases spread far apart without the loop.
+  // Balance loop settings from the recommended ranges (Block Specification,
+  // section 8.7). The tests with per-phase limits run with them, because the
+  // phases spread far apart without the loop.
   localparam int BAL_KP = 1024;
   localparam int BAL_KI = 4096;
-  localparam int BAL_LIM = 655;
+  localparam int BAL_LIM = 64;
 
   // Forced conduction at 5 A per phase and 400 kHz has a valley current of about
   // -4 A in steady state, with Vout a millivolt or two over its target. The sink
@@ -72,10 +73,14 @@ module mrm_tests_startup
   localparam real ADD_TH3_A = 47.0;
 
   // ---------------------------------------------------------------------------
-  // Phase spread limit without the balance loop
+  // Phase spread without the balance loop
   // ---------------------------------------------------------------------------
-  // +-10 % DCR alone gives +11.1 % and -9.1 %. The limit keeps a margin over that.
-  localparam real SPREAD_LIMIT_PCT = 15.0;
+  // The limit is the largest DCR share deviation plus SPREAD_ALLOWANCE_A over the
+  // per-phase mean (Block Specification, section 8.8), with the load held for
+  // SPREAD_HOLD_US, five times L / DCR.
+  localparam real SPREAD_ALLOWANCE_A = 0.3;
+  localparam real SPREAD_HOLD_US = 1000.0;
+  localparam real SPREAD_WINDOW_US = 100.0;
 
   // ---------------------------------------------------------------------------
   // Test selection
@@ -132,6 +137,9 @@ module mrm_tests_startup
   real    mon_il_sum        [NPH];
   longint mon_samples;
   int     mon_trim_min      [NPH];
+  real    mon_trim_sum      [NPH];
+  real    mon_trim_sq       [NPH];
+  longint mon_trim_count;
   int     mon_trim_max      [NPH];
   int     mon_fast_rises;
   bit     mon_fast_r = 0;
@@ -148,10 +156,13 @@ module mrm_tests_startup
     mon_il_max_state  = 0;
     mon_last_out_at   = now();
     mon_fast_rises    = 0;
+    mon_trim_count    = 0;
     for (int p = 0; p < NPH; p++) begin
       mon_il_max_phase[p] = -1.0e9;
       mon_trim_min[p]     = 1 << 20;
       mon_trim_max[p]     = -(1 << 20);
+      mon_trim_sum[p]     = 0.0;
+      mon_trim_sq[p]      = 0.0;
     end
     mon_clear_sums();
     mon_on = 1;
@@ -182,8 +193,11 @@ module mrm_tests_startup
         mon_il_sum[p] += il;
         if (int'(tb.u_dut.trim[p]) < mon_trim_min[p]) mon_trim_min[p] = int'(tb.u_dut.trim[p]);
         if (int'(tb.u_dut.trim[p]) > mon_trim_max[p]) mon_trim_max[p] = int'(tb.u_dut.trim[p]);
+        mon_trim_sum[p] += real'(tb.u_dut.trim[p]);
+        mon_trim_sq[p] += real'(tb.u_dut.trim[p]) * real'(tb.u_dut.trim[p]);
       end
       mon_samples++;
+      mon_trim_count++;
       if (tb.u_dut.fast && !mon_fast_r) mon_fast_rises++;
       if (mon_closed_at < 0 && tb.u_dut.loop_state == LOOP_CLOSED) mon_closed_at = now();
       if (mon_closed_at < 0 || abs_real(v - mon_target) > SETTLE_BAND_V) mon_last_out_at = now();
@@ -255,9 +269,22 @@ module mrm_tests_startup
     wait_closed(RAIL_UP_US, ok);
   endtask
 
+  // AVG_SHIFT from 8 x 2^AVG_SHIFT >= 2 P (Block Specification, section 8.7)
+  function automatic int avg_shift_for(input int period);
+    int shift;
+    shift = 6;
+    while (8 * (1 << shift) < 2 * period) shift++;
+    return shift;
+  endfunction
+
+  task automatic set_avg_shift(input int shift);
+    tb.u_lib.sense_cfg = (tb.u_lib.sense_cfg & ~'hF) | shift;
+  endtask
+
   task automatic set_balance();
     tb.u_lib.bal_gain = (BAL_KI << 16) | BAL_KP;
     tb.u_lib.bal_lim  = BAL_LIM;
+    set_avg_shift(avg_shift_for(tb.u_lib.period));
   endtask
 
   task automatic write_limits(input real amps);
@@ -304,9 +331,9 @@ module mrm_tests_startup
     end
     tb.u_lib.measure(WINDOW_US, mean, vmin, vmax);
     error_mv   = (mean - VREF_V) * 1.0e3;
-    error_text = $sformatf("%+.3f mV", error_mv);
+    error_text = $sformatf("%.3f mV", error_mv);
     check(abs_real(error_mv) <= STATIC_LIMIT_MV, $sformatf(
-          "%s: mean error %+.3f mV over %.0f us", what, error_mv, WINDOW_US));
+          "%s: mean error %.3f mV over %.0f us", what, error_mv, WINDOW_US));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -358,12 +385,13 @@ module mrm_tests_startup
 
     // Settings
     tb.u_lib.set_defaults();
-    tb.u_lib.n_phase = count;
-    tb.u_lib.period  = period;
-    tb.u_lib.vin     = vin;
-    tb.u_lib.skip_en = skip;
-    tb.u_lib.ss_step = SS_STEP_START;
-    tb.u_lib.zc_th   = ZC_TH_QUARTER_A;
+    tb.u_lib.n_phase   = count;
+    tb.u_lib.populated = (1 << count) - 1;
+    tb.u_lib.period    = period;
+    tb.u_lib.vin       = vin;
+    tb.u_lib.skip_en   = skip;
+    tb.u_lib.ss_step   = SS_STEP_START;
+    tb.u_lib.zc_th     = ZC_TH_QUARTER_A;
     set_balance();
     tb.u_lib.configure();
     write_limits(PHASE_LIMIT_A);
@@ -399,7 +427,7 @@ module mrm_tests_startup
     overshoot_mv  = (mon_vmax - reference) * 1.0e3;
     model_updates = mrm_ref_comp_get("updates");
     $display(
-        "figure: %s: peak %.4f V (%+.2f mV over %.3f V), lowest phase current above target %.2f A (%.2f A above target + %.0f mV), peak phase current %.1f A at %.1f us (loop state %0d), closed %.1f us, settled %.1f us, mean error %s, %0d updates checked",
+        "figure: %s: peak %.4f V (%.2f mV over %.3f V), lowest phase current above target %.2f A (%.2f A above target + %.0f mV), peak phase current %.1f A at %.1f us (loop state %0d), closed %.1f us, settled %.1f us, mean error %s, %0d updates checked",
         what, mon_vmax, overshoot_mv, reference, mon_sink_min, mon_sink_band_min,
         SINK_BAND_V * 1.0e3, mon_il_max, real'(mon_il_max_at - rail_at) / CYCLES_PER_US,
         mon_il_max_state, closed_us, settle_us, error_text,
@@ -470,7 +498,7 @@ module mrm_tests_startup
             index++;
           end
     $display(
-        "figure: startup %0d ph from %.2f V: %0d of %0d starts failed, %0d not settled, worst overshoot %+.2f mV, worst sink %.2f A, peak phase current %.1f A, worst mean error %+.3f mV, latest settling %.1f us",
+        "figure: startup %0d ph from %.2f V: %0d of %0d starts failed, %0d not settled, worst overshoot %.2f mV, worst sink %.2f A, peak phase current %.1f A, worst mean error %.3f mV, latest settling %.1f us",
         count, prebias, starts_failed, index, starts_unsettled, worst_overshoot_mv, worst_sink_a,
         worst_il_max_a, worst_error_mv, worst_settle_us);
     tb.u_loop.report_checker();
@@ -567,7 +595,7 @@ module mrm_tests_startup
     recovered_us = real'(mon_last_out_at - fall_at) / CYCLES_PER_US;
     measure_if_running(what, error_text, error_mv);
     $display(
-        "figure: %s: recovery overshoot %+.2f mV (Vout up to %.4f V), within %.0f mV %.1f us after the fall began, mean error %s",
+        "figure: %s: recovery overshoot %.2f mV (Vout up to %.4f V), within %.0f mV %.1f us after the fall began, mean error %s",
         what, overshoot_mv, mon_vmax, SETTLE_BAND_V * 1.0e3, recovered_us, error_text);
     check(overshoot_mv <= RECOVERY_OVERSHOOT_V * 1.0e3, $sformatf(
           "%s: recovery overshoot %.2f mV", what, overshoot_mv));
@@ -625,7 +653,7 @@ module mrm_tests_startup
     overshoot_mv = (mon_vmax - VREF_V) * 1.0e3;
     tb.u_lib.rd(A_STATUS, status);
     $display(
-        "figure: %s: limit %.1f A per phase, %0d ranks ON at the step, Vout %.4f V before, down to %.4f V, recovery overshoot %+.2f mV (Vout up to %.4f V), %0d phases switching after",
+        "figure: %s: limit %.1f A per phase, %0d ranks ON at the step, Vout %.4f V before, down to %.4f V, recovery overshoot %.2f mV (Vout up to %.4f V), %0d phases switching after",
         what, limit_a, $countones(on_at_step), pre_mean, mon_vmin, overshoot_mv, mon_vmax,
         status[11:8]);
     check(truncated, $sformatf(
@@ -659,18 +687,18 @@ module mrm_tests_startup
     end
   end
 
-  task automatic measure_spread(input real load, output real worst);
+  task automatic measure_spread(input real load, output real worst, output real limit);
     real il[NPH];
     real inv_dcr[NPH];
     real mean;
     real inv_mean;
     real dev;
     real dcr_dev;
-    string text;
+    real dcr_worst;
     for (int p = 0; p < NPH; p++) share_sum[p] = 0.0;
     share_count = 0;
     share_on = 1;
-    tb.u_lib.wait_us(100.0);
+    tb.u_lib.wait_us(SPREAD_WINDOW_US);
     share_on = 0;
     mean = 0.0;
     inv_mean = 0.0;
@@ -681,25 +709,30 @@ module mrm_tests_startup
       inv_mean += inv_dcr[p] / NPH;
     end
 
-    // Same switch-node voltage on every phase: each current goes as 1 / DCR
+    // Same mean switch-node voltage on every phase: each current goes as 1 / DCR
     worst = 0.0;
+    dcr_worst = 0.0;
     for (int p = 0; p < NPH; p++) begin
       dev = (il[p] - mean) / mean * 100.0;
       dcr_dev = (inv_dcr[p] / inv_mean - 1.0) * 100.0;
       $display(
-          "figure: spread at %.0f A: phase %0d slot %0d DCR %.4f mOhm: %.3f A, %+.2f %% from the mean, %+.2f %% from DCR alone, rest %+.2f %%",
-          load, p, tb.u_dut.slot[p], 1.0e3 / inv_dcr[p], il[p], dev, dcr_dev, dev - dcr_dev);
-      if (abs_real(dev) > worst) worst = abs_real(dev);
+          "figure: spread at %.0f A: phase %0d slot %0d DCR %.4f mOhm: %.3f A, %.2f %% from the mean, %.2f %% by DCR, rest %.3f A",
+          load, p, tb.u_dut.slot[p], 1.0e3 / inv_dcr[p], il[p], dev, dcr_dev,
+          (dev - dcr_dev) * mean / 100.0);
+      worst = max_real(worst, abs_real(dev));
+      dcr_worst = max_real(dcr_worst, abs_real(dcr_dev));
     end
+    limit = dcr_worst + SPREAD_ALLOWANCE_A / mean * 100.0;
     $display(
-        "figure: spread at %.0f A with the balance loop off: per-phase mean %.3f A, worst %.2f %% (limit %.1f %%)",
-        load, mean, worst, SPREAD_LIMIT_PCT);
+        "figure: spread at %.0f A with the balance loop off: per-phase mean %.3f A, worst %.2f %% (limit %.2f %%, DCR term %.2f %%)",
+        load, mean, worst, limit, dcr_worst);
   endtask
 
   task automatic spread_nobal();
     bit ok;
     real loads[$];
     real worst;
+    real limit;
     data_t data;
 
     tb.u_lib.set_defaults();
@@ -714,12 +747,13 @@ module mrm_tests_startup
     check(data == 0, $sformatf("BAL_GAIN 0x%08h, expected the balance loop off", data));
     foreach (loads[k]) begin
       tb.u_lib.set_load(loads[k], 5.0, 1);
-      tb.u_lib.wait_us(100.0);
-      measure_spread(loads[k], worst);
-      check(worst <= SPREAD_LIMIT_PCT, $sformatf(
-            "phase current %.2f %% from the per-phase mean at %.0f A with the balance loop off",
+      tb.u_lib.wait_us(SPREAD_HOLD_US);
+      measure_spread(loads[k], worst, limit);
+      check(worst <= limit, $sformatf(
+            "phase current %.2f %% from the per-phase mean at %.0f A with the balance loop off, limit %.2f %%",
             worst,
-            loads[k]
+            loads[k],
+            limit
             ));
     end
     tb.u_lib.check_no_fault("end of spread_nobal");
@@ -739,9 +773,10 @@ module mrm_tests_startup
   // Ten LSB of the error ADC. The switching ripple of eight phases is far below it.
   localparam real VOUT_RIPPLE_LIMIT_V = 0.005;
 
-  // Settled at a steady load: Vout and trim ripple, the mean error and fast-path
-  // rises are checked. The swing of each phase's share over EDGE_WINDOWS
-  // sub-windows is reported only, because the trims move faster than it shows.
+  // Settled at a steady load: Vout ripple, trim variation, the mean error and
+  // fast-path rises are checked. A balance loop that oscillates drives its trims
+  // from limit to limit, BAL_LIM rms, so the bound is half of that. The swing of
+  // each phase's share over EDGE_WINDOWS sub-windows is reported only.
   task automatic edge_steady(input string what, input int bal_lim);
     real mean;
     real share_pct;
@@ -751,6 +786,8 @@ module mrm_tests_startup
     real error_mv;
     string error_text;
     int trim_swing;
+    real trim_mean;
+    real trim_sd;
 
     for (int p = 0; p < NPH; p++) begin
       share_lo[p] = 1.0e9;
@@ -768,21 +805,29 @@ module mrm_tests_startup
         if (share_pct > share_hi[p]) share_hi[p] = share_pct;
       end
     end
-    mon_on = 0;
+    mon_on      = 0;
     share_swing = 0.0;
-    trim_swing = 0;
+    trim_swing  = 0;
+    trim_sd     = 0.0;
     for (int p = 0; p < NPH; p++) begin
       share_swing = max_real(share_swing, share_hi[p] - share_lo[p]);
       if (mon_trim_max[p] - mon_trim_min[p] > trim_swing)
         trim_swing = mon_trim_max[p] - mon_trim_min[p];
+      trim_mean = mon_trim_sum[p] / real'(mon_trim_count);
+      trim_sd = max_real(
+          trim_sd,
+          $sqrt(
+              max_real(mon_trim_sq[p] / real'(mon_trim_count) - trim_mean * trim_mean, 0.0))
+      );
     end
     $display(
-        "figure: %s: Vout ripple %.2f mV p-p, trim ripple %0d LSB p-p (BAL_LIM %0d), share swing %.2f %%, %0d fast-path rises",
-        what, (mon_vmax - mon_vmin) * 1.0e3, trim_swing, bal_lim, share_swing, mon_fast_rises);
+        "figure: %s: Vout ripple %.2f mV p-p, trims %.1f LSB rms at most, %0d LSB p-p (BAL_LIM %0d), share swing %.2f %%, %0d fast-path rises",
+        what, (mon_vmax - mon_vmin) * 1.0e3, trim_sd, trim_swing, bal_lim, share_swing,
+        mon_fast_rises);
     check(mon_vmax - mon_vmin <= VOUT_RIPPLE_LIMIT_V, $sformatf(
           "%s: Vout ripple %.2f mV p-p", what, (mon_vmax - mon_vmin) * 1.0e3));
-    check(trim_swing <= bal_lim, $sformatf(
-          "%s: trims swing %0d LSB, over half their range", what, trim_swing));
+    check(trim_sd <= real'(bal_lim) / 2.0, $sformatf(
+          "%s: trims vary by %.1f LSB rms, over half of BAL_LIM %0d", what, trim_sd, bal_lim));
     check(mon_fast_rises == 0, $sformatf(
           "%s: fast path rose %0d times at a steady load", what, mon_fast_rises));
     measure_if_running(what, error_text, error_mv);
@@ -825,6 +870,7 @@ module mrm_tests_startup
     int max_on;
     int holdoff;
     real loads[3];
+    int avg_shift;
     string what;
 
     tb.u_lib.set_defaults();
@@ -834,8 +880,8 @@ module mrm_tests_startup
     kp = tb.u_loop.arg_int("BAL_KP", 0);
     ki = tb.u_loop.arg_int("BAL_KI", 0);
     lim = tb.u_loop.arg_int("BAL_LIM", 0);
-    max_on = tb.u_loop.arg_int("FP_MAX_ON", 'h40);
-    holdoff = tb.u_loop.arg_int("FP_HOLDOFF", 'h40);
+    max_on = tb.u_loop.arg_int("FP_MAX_ON", tb.u_lib.fp_time & 'hFFFF);
+    holdoff = tb.u_loop.arg_int("FP_HOLDOFF", tb.u_lib.fp_time >> 16);
     tb.u_lib.bal_gain = (ki << 16) | kp;
     tb.u_lib.bal_lim = lim;
     tb.u_lib.fp_entry = tb.u_loop.arg_int("FP_ENTRY", 'hFFFF);
@@ -843,9 +889,13 @@ module mrm_tests_startup
     tb.u_lib.fp_slope = tb.u_loop.arg_int("FP_SLOPE", 'hFFFF);
     tb.u_lib.slope_en = tb.u_loop.arg_int("SLOPE_EN", 0) != 0;
     tb.u_lib.fp_time = (holdoff << 16) | max_on;
+
+    avg_shift = tb.u_loop.arg_int("AVG_SHIFT", avg_shift_for(tb.u_lib.period));
+    set_avg_shift(avg_shift);
     what = $sformatf(
-        "edge P %0d, BAL_KP %0d BAL_KI %0d BAL_LIM %0d, FP_ENTRY %0d FP_EXIT %0d FP_SLOPE %0d SLOPE_EN %0d FP_MAX_ON %0d FP_HOLDOFF %0d",
+        "edge P %0d, AVG_SHIFT %0d, BAL_KP %0d BAL_KI %0d BAL_LIM %0d, FP_ENTRY %0d FP_EXIT %0d FP_SLOPE %0d SLOPE_EN %0d FP_MAX_ON %0d FP_HOLDOFF %0d",
         tb.u_lib.period,
+        avg_shift,
         kp,
         ki,
         lim,

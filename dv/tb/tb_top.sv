@@ -212,7 +212,7 @@ module tb;
       "startup":           return 8_000_000;
       "overload_recovery": return 400_000;
       "overload_step":     return 600_000;
-      "spread_nobal":      return 500_000;
+      "spread_nobal":      return 1_200_000;
       "edge_settings":     return 800_000;
       default:        return 100_000;
     endcase
