@@ -774,9 +774,10 @@ module mrm_tests_startup
   localparam real VOUT_RIPPLE_LIMIT_V = 0.005;
 
   // Settled at a steady load: Vout ripple, trim variation, the mean error and
-  // fast-path rises are checked. A balance loop that oscillates drives its trims
-  // from limit to limit, BAL_LIM rms, so the bound is half of that. The swing of
-  // each phase's share over EDGE_WINDOWS sub-windows is reported only.
+  // fast-path rises are checked. A balance loop that oscillates into its limits
+  // varies its trims by at least the rms of a sine that reaches them, so the
+  // bound is BAL_LIM / sqrt(2). The swing of each phase's share over
+  // EDGE_WINDOWS sub-windows is reported only.
   task automatic edge_steady(input string what, input int bal_lim);
     real mean;
     real share_pct;
@@ -826,8 +827,12 @@ module mrm_tests_startup
         mon_fast_rises);
     check(mon_vmax - mon_vmin <= VOUT_RIPPLE_LIMIT_V, $sformatf(
           "%s: Vout ripple %.2f mV p-p", what, (mon_vmax - mon_vmin) * 1.0e3));
-    check(trim_sd <= real'(bal_lim) / 2.0, $sformatf(
-          "%s: trims vary by %.1f LSB rms, over half of BAL_LIM %0d", what, trim_sd, bal_lim));
+    check(trim_sd <= real'(bal_lim) / $sqrt(2.0), $sformatf(
+          "%s: trims vary by %.1f LSB rms, as much as an oscillation into BAL_LIM %0d",
+          what,
+          trim_sd,
+          bal_lim
+          ));
     check(mon_fast_rises == 0, $sformatf(
           "%s: fast path rose %0d times at a steady load", what, mon_fast_rises));
     measure_if_running(what, error_text, error_mv);
@@ -875,7 +880,7 @@ module mrm_tests_startup
 
     tb.u_lib.set_defaults();
     tb.u_lib.n_phase = 8;
-    tb.u_lib.vin = EDGE_VIN;
+    tb.u_lib.vin = tb.u_loop.arg_real("VIN", EDGE_VIN);
     tb.u_lib.period = tb.u_loop.arg_int("PERIOD", 360);
     kp = tb.u_loop.arg_int("BAL_KP", 0);
     ki = tb.u_loop.arg_int("BAL_KI", 0);
