@@ -281,10 +281,11 @@ module mrm_tests_startup
     tb.u_lib.sense_cfg = (tb.u_lib.sense_cfg & ~'hF) | shift;
   endtask
 
+  // AVG_SHIFT keeps its reset value, because the sense checker stops its average
+  // checks at a change of AVG_SHIFT
   task automatic set_balance();
     tb.u_lib.bal_gain = (BAL_KI << 16) | BAL_KP;
     tb.u_lib.bal_lim  = BAL_LIM;
-    set_avg_shift(avg_shift_for(tb.u_lib.period));
   endtask
 
   task automatic write_limits(input real amps);
@@ -895,6 +896,7 @@ module mrm_tests_startup
     tb.u_lib.slope_en = tb.u_loop.arg_int("SLOPE_EN", 0) != 0;
     tb.u_lib.fp_time = (holdoff << 16) | max_on;
 
+    // The ranges assume this AVG_SHIFT, so the sense checker's average checks stop
     avg_shift = tb.u_loop.arg_int("AVG_SHIFT", avg_shift_for(tb.u_lib.period));
     set_avg_shift(avg_shift);
     what = $sformatf(

@@ -107,8 +107,8 @@ reported, but do not fail it.
 | Item | Reason |
 |---|---|
 | `top_skip_soft_start` fails | With one phase at 400 kHz, skip mode and 5 A, the converter is in discontinuous conduction, where the duty that holds 0.75 V is about a quarter below FF. The loop closes at u = 0 and the integrator of that bank needs about 170 us to get there, so Vout drifts to +43 mV after soft start. The soft-start ramp itself stays below +10 mV only with SS_STEP 16 (at 64 it reached +13 mV). |
-| Start-up (`top_startup_*`) | The matrix of 144 starts from 0 V, 0.7 V and 0.9 V fails 89. The open ramp overcharges a lightly loaded output in skip mode by up to 44 mV. At 1 MHz the skip-mode ramp skips every pulse until the duty reaches MIN_ON, so the first pulses drive a phase past its 60 A limit, and the close at u = 0 kicks a phase past it at 30 A per phase. After the close, forced conduction sinks up to 11 A while the output is over its target. An output pre-biased at 0.9 V trips OV as soon as RAIL_EN is set. |
-| Overload recovery (`top_ovl_recovery_*`, `top_overload_step`) | The integrator freezes on a duty clamp but not while phases are truncated. After 15 us in current limit the output overshoots by 68 mV at 1 MHz and 50 mV at 400 kHz, after 25 us by 86 mV at 400 kHz, and OV trips on recovery after 25 us at 1 MHz and after 100 us at both. The unhinted 40 to 200 A step with 32 A limits falls to 0.28 V and trips OV on recovery. |
+| Start-up (`top_startup_*`) | The matrix of 144 starts from 0 V, 0.7 V and 0.9 V fails 92. The open ramp overcharges a lightly loaded output in skip mode by up to 44 mV. At 1 MHz the skip-mode ramp skips every pulse until the duty reaches MIN_ON, so the first pulses drive a phase past its 60 A limit, and the close at u = 0 kicks a phase past it at 30 A per phase. After the close, forced conduction sinks up to 8 A while the output is over its target. An output pre-biased at 0.9 V trips OV as soon as RAIL_EN is set. |
+| Overload recovery (`top_ovl_recovery_*`, `top_overload_step`) | The integrator freezes on a duty clamp but not while phases are truncated. After 15 us in current limit the output overshoots by 67 mV at 1 MHz and 50 mV at 400 kHz, after 25 us by 89 mV at 400 kHz, and OV trips on recovery after 25 us at 1 MHz and after 100 us at both. The unhinted 40 to 200 A step with 32 A limits falls to 0.32 V and trips OV on recovery. |
 | Phase spread without the balance loop (`top_spread_nobal`) | The error ADC aliases the output ripple into a tone locked to the master period, so each slot takes its own mean duty. The spread is 104 % at 120 A and 56 % at 240 A, against the specification's limits of 12.6 % and 11.6 %. |
 | Settings at the edges of their ranges (`top_edge_*`) | The fast path cycles at a steady load (20 to 90 mV p-p, about 25 entries in 100 us) with FP_ENTRY 1280 and FP_HOLDOFF 8 at 13.2 V, and with FP_SLOPE 192 after a 240 A to 120 A release at 1 A/ns. The cycling drives the trims into BAL_LIM. |
 | Timing is an estimate | The +10 ps slack comes from the synthesis tool's estimate of the layout. No place and route, equivalence check or gate-level simulation has been run. |
