@@ -149,6 +149,8 @@ module tb;
 
   mrm_tests_hint_rules u_rules (.i_clk(i_clk));
 
+  mrm_tests_startup u_start (.i_clk(i_clk));
+
   // ---------------------------------------------------------------------------
   // Plant, stepped after each rising edge with the outputs of that cycle
   // ---------------------------------------------------------------------------
@@ -225,6 +227,11 @@ module tb;
       return 300_000;
       "vin_uv_division": return 100_000;
       "skip_soft_start": return 200_000;
+      "startup":           return 8_000_000;
+      "overload_recovery": return 400_000;
+      "overload_step":     return 600_000;
+      "spread_nobal":      return 1_200_000;
+      "edge_settings":     return 800_000;
       default:        return 100_000;
     endcase
   endfunction
@@ -300,6 +307,7 @@ module tb;
       "auto_entry":   u_rules.auto_entry();
       default:
       if (u_prot.own_test(test_name)) u_prot.run(test_name);
+      else if (u_start.own_test(test_name)) u_start.run(test_name);
       else check(0, $sformatf("unknown test %s", test_name));
     endcase
 `endif
