@@ -11,6 +11,8 @@ rtl/mrm_sense_imon.sv
 rtl/mrm_sense_volt.sv
 rtl/mrm_comp_coef.sv
 rtl/mrm_comp_fast.sv
+rtl/mrm_comp_start.sv
+rtl/mrm_comp_law.sv
 rtl/mrm_comp.sv
 rtl/mrm_div_srt4.sv
 rtl/mrm_div_arb.sv

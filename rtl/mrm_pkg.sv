@@ -131,6 +131,36 @@ package mrm_pkg;
   localparam int SAMPLE_SPACING = 24;
 
   // ---------------------------------------------------------------------------
+  // Compensator update schedule and shared multiplier
+  //   steps     counted from the accepted sample
+  //   products  read COMP_MUL_LAT steps after their issue
+  // ---------------------------------------------------------------------------
+  localparam int COMP_STEP_W    = 5;
+  localparam int COMP_MUL_W     = 25;
+  localparam int COMP_PROD_W    = 50;
+  localparam int COMP_SUM_W     = COMP_PROD_W - B_SHIFT;
+  localparam int COMP_MUL_LAT   = 3;
+  localparam int COMP_STEP_KI   = 1;
+  localparam int COMP_STEP_P    = COMP_MUL_LAT;
+  localparam int COMP_STEP_I    = COMP_STEP_KI + COMP_MUL_LAT;
+  localparam int COMP_STEP_U    = COMP_STEP_I + 1;
+  localparam int COMP_STEP_FF   = COMP_STEP_U + 1;
+  localparam int COMP_STEP_DUTY = COMP_STEP_FF + COMP_MUL_LAT;
+  localparam int COMP_STEP_END  = COMP_STEP_DUTY + 1;
+  localparam int COMP_STEP_G    = COMP_STEP_END + 1;
+  localparam int COMP_STEP_B1   = COMP_STEP_G + 1;
+  localparam int COMP_STEP_B2   = COMP_STEP_B1 + 1;
+  localparam int COMP_STEP_PDC  = COMP_STEP_G + COMP_MUL_LAT;
+  localparam int COMP_STEP_A1   = COMP_STEP_PDC + 1;
+  localparam int COMP_STEP_A2   = COMP_STEP_A1 + 1;
+  localparam int COMP_STEP_LAST = COMP_STEP_A2 + COMP_MUL_LAT;
+
+  typedef logic        [COMP_STEP_W-1:0] comp_step_t;
+  typedef logic signed [COMP_MUL_W-1:0]  comp_mul_t;
+  typedef logic signed [COMP_PROD_W-1:0] comp_prod_t;
+  typedef logic signed [COMP_SUM_W-1:0]  comp_sum_t;
+
+  // ---------------------------------------------------------------------------
   // Divider
   //   feedforward   (VREF << 22) / Vin filter, 40 / 16 bits, 24-bit quotient
   //   sharing       (total current << 3) / N8

@@ -167,11 +167,11 @@ module mrm_cover
       drop_count != $past(drop_count) && drop_count != '0);
   c_droop : cover property (@(posedge i_clk) disable iff (!rst_n) e_valid && droop != '0);
   c_duty_clamp_high : cover property (@(posedge i_clk) disable iff (!rst_n)
-      $rose(u_comp.clamp_hi_r));
+      $rose(u_comp.u_law.clamp_hi_r));
   c_duty_clamp_low : cover property (@(posedge i_clk) disable iff (!rst_n)
-      $rose(u_comp.clamp_lo_r));
+      $rose(u_comp.u_law.clamp_lo_r));
   c_integ_freeze : cover property (@(posedge i_clk) disable iff (!rst_n)
-      loop_state == LOOP_CLOSED && u_comp.freeze && !u_comp.fast_after_r);
+      loop_state == LOOP_CLOSED && u_comp.u_law.freeze && !u_comp.u_law.fast_after_r);
   c_fast_entry : cover property (@(posedge i_clk) disable iff (!rst_n) $rose(fast));
   c_bank_change_closed : cover property (@(posedge i_clk) disable iff (!rst_n)
       bank_change && loop_state == LOOP_CLOSED);
