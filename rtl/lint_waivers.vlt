@@ -18,3 +18,4 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mrm_top.sv" -match "*'droop'"
 lint_off -rule UNUSEDPARAM -file "*rtl/mrm_pkg.sv" -match "*'GAIN_FRAC'"
 lint_off -rule UNUSEDPARAM -file "*rtl/mrm_pkg.sv" -match "*'FF_FRAC'"
 lint_off -rule UNUSEDPARAM -file "*rtl/mrm_pkg.sv" -match "*'NCOEF'"
+lint_off -rule UNUSEDPARAM -file "*rtl/mrm_pkg.sv" -match "*'B_SHIFT'"

@@ -19,9 +19,15 @@ module mrm_comp
     input  logic               i_ff_valid,
     input  ff_t                i_ff,
     input  logic               i_ff_stale,
+    input  logic               i_rv_valid,
+    input  rv_t                i_rv,
+    input  logic               i_rv_ok,
     // Rail and phases
     input  logic               i_rail_run,
     input  logic               i_phases_ready,
+    // Protection
+    input  logic               i_trunc_flag,
+    output logic               o_accept,
     // Bank select and coefficient commit
     input  bank_t              i_bank,
     input  logic               i_bank_change,
@@ -48,21 +54,24 @@ module mrm_comp
   // Widths
   // ---------------------------------------------------------------------------
   localparam int GAP_W = 5;
-  localparam int MUL_LO_W = 13;
-  localparam int PP_W = 38;
+  localparam int PP_LO_W = 11;
+  localparam int PP_W = COMP_MUL_A_W + PP_LO_W + 1;
   localparam int ESUM_W = E_W + 2;
   localparam int DRAW_SHIFT = 30;
   localparam int SS_SHIFT = 24;
   localparam int DROOP_LO_W = 10;
   localparam int DROOP_P_W = 36;
+  localparam int VREF_E_W = 20;
 
   typedef logic signed [PP_W-1:0] pp_t;
 
-  typedef enum logic [1:0] {
-    ROUND_B  = 2'd0,
-    ROUND_A  = 2'd1,
-    ROUND_SS = 2'd2,
-    ROUND_FF = 2'd3
+  typedef enum logic [2:0] {
+    ROUND_NONE = 3'd0,
+    ROUND_B    = 3'd1,
+    ROUND_A    = 3'd2,
+    ROUND_16   = 3'd3,
+    ROUND_SS   = 3'd4,
+    ROUND_FF   = 3'd5
   } round_e;
 
   localparam logic signed [ESUM_W-1:0] E_MAX = (1 <<< (E_W - 1)) - 1;
@@ -70,10 +79,12 @@ module mrm_comp
 
   function automatic comp_prod_t round_half(input round_e sel);
     case (sel)
-      ROUND_B:  return comp_prod_t'(1) <<< (B_SHIFT - 1);
+      ROUND_B:  return comp_prod_t'(1) <<< (PB_SHIFT - 1);
       ROUND_A:  return comp_prod_t'(1) <<< (A_SHIFT - 1);
+      ROUND_16: return comp_prod_t'(1) <<< (RV_SHIFT - 1);
       ROUND_SS: return comp_prod_t'(1) <<< (SS_SHIFT - 1);
-      default:  return comp_prod_t'(1) <<< (DRAW_SHIFT - 1);
+      ROUND_FF: return comp_prod_t'(1) <<< (DRAW_SHIFT - 1);
+      default:  return '0;
     endcase
   endfunction
 
@@ -82,11 +93,15 @@ module mrm_comp
   assign cfg_unused = ^i_cfg;
 
   loop_state_e              loop_state;
-  loop_state_e              mode_new;
   loop_state_e              mode;
   logic        [RAMP_W-1:0] ramp_used;
+  logic                     handover;
+  logic                     last;
+  logic                     stopped;
   logic                     state_clear;
+  err_t                     e_now;
   comp_step_t               step_r;
+  comp_prod_t               prod_r;
   logic                     busy;
   logic                     accept;
   coef_set_t                coef;
@@ -177,64 +192,119 @@ module mrm_comp
   end
 
   // ---------------------------------------------------------------------------
-  // Feedforward hold
+  // Feedforward and reciprocal hold
   // ---------------------------------------------------------------------------
   ff_t ff_r;
+  rv_t rv_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ff_r <= '0;
-    end else if (i_ff_valid) begin
-      ff_r <= i_ff;
+      rv_r <= '0;
+    end else begin
+      if (i_ff_valid) begin
+        ff_r <= i_ff;
+      end
+      if (i_rv_valid) begin
+        rv_r <= i_rv;
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Loop error and update capture
+  // Deviation and update capture
   // ---------------------------------------------------------------------------
   logic signed [ESUM_W-1:0] err_filt_ext;
   logic signed [ESUM_W-1:0] droop_ext;
   logic signed [ESUM_W-1:0] e_sum;
   logic                     e_in_range;
-  err_t                     e_new;
+  err_t                     ed_new;
 
   // Negated sum written as one three-input add
   assign err_filt_ext = ESUM_W'(i_err_filt);
   assign droop_ext = $signed({{(ESUM_W - DROOP_W) {1'b0}}, droop_r});
   assign e_sum = (~err_filt_ext) + (~droop_ext) + ESUM_W'(2);
   assign e_in_range = (e_sum[ESUM_W-1:E_W-1] == '0) || (e_sum[ESUM_W-1:E_W-1] == '1);
-  assign e_new = e_in_range ? err_t'(e_sum) : e_sum[ESUM_W-1] ? err_t'(E_MIN) : err_t'(E_MAX);
+  assign ed_new = e_in_range ? err_t'(e_sum) : e_sum[ESUM_W-1] ? err_t'(E_MIN) : err_t'(E_MAX);
 
-  err_t   e_now_r;
-  droop_t droop_used_r;
-  ff_t    ff_used_r;
-  logic   e_valid_r;
+  // Every configuration value an update uses is taken with its sample
+  err_t                  ed_r;
+  verr_t                 err_raw_r;
+  droop_t                droop_used_r;
+  ff_t                   ff_used_r;
+  rv_t                   rv_used_r;
+  duty_t                 duty_min_r;
+  duty_t                 duty_max_r;
+  u16_t                  ss_step_r;
+  logic   [VREF_E_W-1:0] vref_e_r;
+  logic                  skip_en_r;
+  logic                  slope_en_r;
+  u16_t                  fp_entry_r;
+  s16_t                  fp_exit_r;
+  u16_t                  fp_slope_r;
+  u16_t                  fp_max_on_r;
+  u16_t                  fp_holdoff_r;
+  logic                  trunc_r;
+  logic                  e_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      e_now_r      <= '0;
+      ed_r         <= '0;
+      err_raw_r    <= '0;
       droop_used_r <= '0;
       ff_used_r    <= '0;
+      rv_used_r    <= '0;
+      duty_min_r   <= '0;
+      duty_max_r   <= '0;
+      ss_step_r    <= '0;
+      vref_e_r     <= '0;
+      skip_en_r    <= 1'b0;
+      slope_en_r   <= 1'b0;
+      fp_entry_r   <= '0;
+      fp_exit_r    <= '0;
+      fp_slope_r   <= '0;
+      fp_max_on_r  <= '0;
+      fp_holdoff_r <= '0;
+      trunc_r      <= 1'b0;
       e_valid_r    <= 1'b0;
     end else begin
-      e_valid_r <= accept;
+      e_valid_r <= (step_r == comp_step_t'(COMP_STEP_E));
       if (accept) begin
-        e_now_r      <= e_new;
+        ed_r         <= ed_new;
+        err_raw_r    <= i_err_raw;
         droop_used_r <= droop_r;
         ff_used_r    <= ff_r;
+        rv_used_r    <= rv_r;
+        duty_min_r   <= i_cfg.duty_min;
+        duty_max_r   <= i_cfg.duty_max;
+        ss_step_r    <= (i_cfg.ss_step == '0) ? 16'd1 : i_cfg.ss_step;
+        vref_e_r     <= VREF_E_W'(i_cfg.vref) * VREF_E_W'(VREF_TO_E);
+        skip_en_r    <= i_cfg.skip_en;
+        slope_en_r   <= i_cfg.slope_en;
+        fp_entry_r   <= i_cfg.fp_entry;
+        fp_exit_r    <= i_cfg.fp_exit;
+        fp_slope_r   <= i_cfg.fp_slope;
+        fp_max_on_r  <= i_cfg.fp_max_on;
+        fp_holdoff_r <= i_cfg.fp_holdoff;
+      end
+      // Protection presents the flag of this sample from the cycle after it
+      if (step_r == comp_step_t'(COMP_STEP_E)) begin
+        trunc_r <= i_trunc_flag;
       end
     end
   end
 
+  assign o_accept  = accept;
   assign o_e_valid = e_valid_r;
-  assign o_e       = e_now_r;
+  assign o_e       = e_now;
   assign o_droop   = droop_used_r;
 
   // ---------------------------------------------------------------------------
-  // Loop state and soft start
+  // Loop state, soft start and target
   // ---------------------------------------------------------------------------
-  logic update_done;
-  logic update_end;
+  logic closed_mode;
+  logic closed_ok;
+  logic tstep_load;
 
   mrm_comp_start u_start (
       .i_clk         (i_clk),
@@ -243,25 +313,41 @@ module mrm_comp
       .i_phases_ready(i_phases_ready),
       .i_ff_valid    (i_ff_valid),
       .i_ff_stale    (i_ff_stale),
+      .i_rv_ok       (i_rv_ok),
       .i_ss_step     (i_cfg.ss_step),
       .i_accept      (accept),
       .i_err_raw     (i_err_raw),
       .i_busy        (busy),
-      .i_update_done (update_done),
+      .i_step        (step_r),
+      .i_ed          (ed_r),
+      .i_droop       (droop_used_r),
+      .i_trunc       (i_trunc_flag),
+      .i_tstep_load  (tstep_load),
+      .i_tstep       (tstep_t'(prod_r >>> TSTEP_SHIFT)),
       .o_state       (loop_state),
-      .o_mode_new    (mode_new),
       .o_mode        (mode),
       .o_ramp        (ramp_used),
+      .o_handover    (handover),
+      .o_last        (last),
+      .o_stopped     (stopped),
+      .o_e           (e_now),
       .o_clear       (state_clear),
       .o_ss_skip     (o_ss_skip)
   );
 
   assign o_loop_state = loop_state;
 
+  // The law runs in SS_CLOSED and CLOSED, and a rail stop blocks its writes
+  assign closed_mode = (mode == LOOP_SS_CLOSED) || (mode == LOOP_CLOSED);
+  assign closed_ok = closed_mode && !stopped;
+  assign tstep_load  = (step_r == comp_step_t'(COMP_STEP_G + COMP_MUL_LAT)) &&
+      (mode == LOOP_SS) && handover;
+
   // ---------------------------------------------------------------------------
   // Update sequencer
   // ---------------------------------------------------------------------------
-  logic closed_ok;
+  logic update_done;
+  logic update_end;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -275,117 +361,131 @@ module mrm_comp
     end
   end
 
-  // State writes of a closed update need the loop to be still closed
-  assign closed_ok   = (mode == LOOP_CLOSED) && (loop_state == LOOP_CLOSED);
   assign update_done = (step_r == comp_step_t'(COMP_STEP_DUTY));
   assign update_end  = (step_r == comp_step_t'(COMP_STEP_END));
 
   // ---------------------------------------------------------------------------
   // Shared multiplier
   // ---------------------------------------------------------------------------
-  logic       mul_issue;
-  comp_mul_t  mul_a;
-  comp_mul_t  mul_b;
-  round_e     mul_round;
-  comp_mul_t  mul_a_r;
-  comp_mul_t  mul_b_r;
-  round_e     mul_round_r;
-  pp_t        pp_lo_r;
-  pp_t        pp_hi_r;
-  round_e     pp_round_r;
-  comp_prod_t prod_r;
-  comp_sum_t  prod_b;
-  comp_sum_t  prod_a;
+  logic                  mul_issue;
+  comp_mul_a_t           mul_a;
+  comp_mul_b_t           mul_b;
+  round_e                mul_round;
+  comp_mul_a_t           mul_a_r;
+  comp_mul_b_t           mul_b_r;
+  round_e                mul_round_r;
+  pp_t                   pp0_r;
+  pp_t                   pp1_r;
+  pp_t                   pp2_r;
+  round_e                pp_round_r;
 
   // Read by the operand select
-  err_t       e1;
-  err_t       e2;
-  ufix_t      p1;
-  ufix_t      p2;
-  comp_mul_t  onepu;
+  err_t                  e1;
+  err_t                  e2;
+  pfix_t                 p1;
+  pfix_t                 p2;
+  logic        [U_W-1:0] onepu;
 
   always_comb begin
     mul_issue = 1'b0;
     mul_a     = '0;
     mul_b     = '0;
-    mul_round = ROUND_B;
-    if (accept) begin
-      mul_issue = (mode_new == LOOP_CLOSED);
-      mul_a     = COMP_MUL_W'(coef.b0);
-      mul_b     = COMP_MUL_W'(e_new);
-    end else begin
-      case (step_r)
-        comp_step_t'(COMP_STEP_KI): begin
-          mul_issue = (mode == LOOP_CLOSED);
-          mul_a     = COMP_MUL_W'(coef.ki);
-          mul_b     = COMP_MUL_W'(e_now_r);
-        end
-        comp_step_t'(COMP_STEP_FF): begin
-          mul_issue = (mode == LOOP_CLOSED) || (mode == LOOP_SS);
-          mul_a = $signed({1'b0, ff_used_r});
-          mul_b = (mode == LOOP_CLOSED) ? onepu :
-              $signed({{(COMP_MUL_W - RAMP_W) {1'b0}}, ramp_used});
-          mul_round = (mode == LOOP_CLOSED) ? ROUND_FF : ROUND_SS;
-        end
-        comp_step_t'(COMP_STEP_G): begin
+    mul_round = ROUND_NONE;
+    case (step_r)
+      comp_step_t'(COMP_STEP_E): begin
+        mul_issue = (mode == LOOP_SS) || (mode == LOOP_SS_CLOSED);
+        mul_a     = $signed({1'b0, rv_used_r});
+        mul_b     = COMP_MUL_B_W'(err_raw_r) <<< VERRF_FRAC;
+        mul_round = ROUND_16;
+      end
+      comp_step_t'(COMP_STEP_B0): begin
+        mul_issue = closed_mode;
+        mul_a     = COMP_MUL_A_W'(coef.b0);
+        mul_b     = COMP_MUL_B_W'(e_now);
+        mul_round = ROUND_B;
+      end
+      comp_step_t'(COMP_STEP_KI): begin
+        mul_issue = closed_mode;
+        mul_a     = COMP_MUL_A_W'(coef.ki);
+        mul_b     = COMP_MUL_B_W'(e_now);
+      end
+      comp_step_t'(COMP_STEP_FF): begin
+        mul_issue = closed_mode || (mode == LOOP_SS);
+        mul_a = $signed({1'b0, ff_used_r});
+        mul_b = closed_mode ? $signed({{(COMP_MUL_B_W - U_W) {1'b0}}, onepu}) :
+            $signed({{(COMP_MUL_B_W - RAMP_W) {1'b0}}, ramp_used});
+        mul_round = closed_mode ? ROUND_FF : ROUND_SS;
+      end
+      // The hand-over takes this slot for the target step
+      comp_step_t'(COMP_STEP_G): begin
+        if (mode == LOOP_SS) begin
+          mul_issue = handover;
+          mul_a     = $signed({{(COMP_MUL_A_W - VREF_E_W) {1'b0}}, vref_e_r});
+          mul_b     = $signed({{(COMP_MUL_B_W - 16) {1'b0}}, ss_step_r});
+          mul_round = ROUND_16;
+        end else begin
           mul_issue = closed_ok && coef_reinit;
-          mul_a     = COMP_MUL_W'(coef.g);
-          mul_b     = COMP_MUL_W'(e1);
+          mul_a     = COMP_MUL_A_W'(coef.g);
+          mul_b     = COMP_MUL_B_W'(e1);
+          mul_round = ROUND_B;
         end
-        comp_step_t'(COMP_STEP_B1): begin
-          mul_issue = closed_ok;
-          mul_a     = COMP_MUL_W'(coef.b1);
-          mul_b     = COMP_MUL_W'(e1);
-        end
-        comp_step_t'(COMP_STEP_B2): begin
-          mul_issue = closed_ok;
-          mul_a     = COMP_MUL_W'(coef.b2);
-          mul_b     = COMP_MUL_W'(e2);
-        end
-        comp_step_t'(COMP_STEP_A1): begin
-          mul_issue = closed_ok;
-          mul_a     = COMP_MUL_W'(coef.a1);
-          mul_b     = COMP_MUL_W'(p1);
-          mul_round = ROUND_A;
-        end
-        comp_step_t'(COMP_STEP_A2): begin
-          mul_issue = closed_ok;
-          mul_a     = COMP_MUL_W'(coef.a2);
-          mul_b     = COMP_MUL_W'(p2);
-          mul_round = ROUND_A;
-        end
-        default: ;
-      endcase
-    end
+      end
+      comp_step_t'(COMP_STEP_B1): begin
+        mul_issue = closed_ok;
+        mul_a     = COMP_MUL_A_W'(coef.b1);
+        mul_b     = COMP_MUL_B_W'(e1);
+        mul_round = ROUND_B;
+      end
+      comp_step_t'(COMP_STEP_B2): begin
+        mul_issue = closed_ok;
+        mul_a     = COMP_MUL_A_W'(coef.b2);
+        mul_b     = COMP_MUL_B_W'(e2);
+        mul_round = ROUND_B;
+      end
+      comp_step_t'(COMP_STEP_A1): begin
+        mul_issue = closed_ok;
+        mul_a     = COMP_MUL_A_W'(coef.a1);
+        mul_b     = COMP_MUL_B_W'(p1);
+        mul_round = ROUND_A;
+      end
+      comp_step_t'(COMP_STEP_A2): begin
+        mul_issue = closed_ok;
+        mul_a     = COMP_MUL_A_W'(coef.a2);
+        mul_b     = COMP_MUL_B_W'(p2);
+        mul_round = ROUND_A;
+      end
+      default: ;
+    endcase
   end
 
-  // Operands, then two partial products, then the sum with the rounding half
+  // Operands, then three partial products of the wide operand, then their sum
+  // with the rounding half
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mul_a_r   <= '0;
-      mul_b_r   <= '0;
-      mul_round_r <= ROUND_B;
-      pp_lo_r   <= '0;
-      pp_hi_r   <= '0;
-      pp_round_r  <= ROUND_B;
-      prod_r    <= '0;
+      mul_a_r     <= '0;
+      mul_b_r     <= '0;
+      mul_round_r <= ROUND_NONE;
+      pp0_r       <= '0;
+      pp1_r       <= '0;
+      pp2_r       <= '0;
+      pp_round_r  <= ROUND_NONE;
+      prod_r      <= '0;
     end else begin
       if (mul_issue) begin
-        mul_a_r <= mul_a;
-        mul_b_r <= mul_b;
+        mul_a_r     <= mul_a;
+        mul_b_r     <= mul_b;
         mul_round_r <= mul_round;
       end
-      pp_lo_r <= pp_t'(mul_a_r) * pp_t'($signed({1'b0, mul_b_r[MUL_LO_W-1:0]}));
-      pp_hi_r <= pp_t'(mul_a_r) * pp_t'($signed(mul_b_r[COMP_MUL_W-1:MUL_LO_W]));
+      pp0_r <= pp_t'(mul_a_r) * pp_t'($signed({1'b0, mul_b_r[PP_LO_W-1:0]}));
+      pp1_r <= pp_t'(mul_a_r) * pp_t'($signed({1'b0, mul_b_r[2*PP_LO_W-1:PP_LO_W]}));
+      pp2_r <= pp_t'(mul_a_r) * pp_t'($signed(mul_b_r[COMP_MUL_B_W-1:2*PP_LO_W]));
       pp_round_r <= mul_round_r;
-      prod_r <= (comp_prod_t'(pp_hi_r) <<< MUL_LO_W) + comp_prod_t'(pp_lo_r) + round_half(
+      prod_r <= (comp_prod_t'(pp2_r) <<< (2 * PP_LO_W)) + (comp_prod_t'(pp1_r) <<< PP_LO_W) +
+          comp_prod_t'(pp0_r) + round_half(
           pp_round_r
       );
     end
   end
-
-  assign prod_b = comp_sum_t'(prod_r >>> B_SHIFT);
-  assign prod_a = comp_sum_t'(prod_r >>> A_SHIFT);
 
   // ---------------------------------------------------------------------------
   // Fast path
@@ -393,19 +493,20 @@ module mrm_comp
   logic fast_active;
   logic fast_next;
 
+  // In CLOSED the target is zero, so e is the deviation taken at the sample
   mrm_comp_fast u_fast (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_clear      (loop_state != LOOP_CLOSED),
-      .i_eval       ((step_r == comp_step_t'(COMP_STEP_KI)) && (mode == LOOP_CLOSED)),
-      .i_e          (e_now_r),
+      .i_eval       ((step_r == comp_step_t'(COMP_STEP_E)) && (mode == LOOP_CLOSED)),
+      .i_e          (ed_r),
       .i_e_prev     (e1),
-      .i_slope_en   (i_cfg.slope_en),
-      .i_entry      (i_cfg.fp_entry),
-      .i_exit       (i_cfg.fp_exit),
-      .i_slope      (i_cfg.fp_slope),
-      .i_max_on     (i_cfg.fp_max_on),
-      .i_holdoff    (i_cfg.fp_holdoff),
+      .i_slope_en   (slope_en_r),
+      .i_entry      (fp_entry_r),
+      .i_exit       (fp_exit_r),
+      .i_slope      (fp_slope_r),
+      .i_max_on     (fp_max_on_r),
+      .i_holdoff    (fp_holdoff_r),
       .o_active     (fast_active),
       .o_next_active(fast_next)
   );
@@ -415,23 +516,29 @@ module mrm_comp
   // ---------------------------------------------------------------------------
   // Control law
   // ---------------------------------------------------------------------------
-  logic clamp_hi;
-  logic clamp_lo;
+  logic draw_hi;
+  logic draw_lo;
 
   mrm_comp_law u_law (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_step       (step_r),
       .i_mode       (mode),
+      .i_law        (closed_mode),
       .i_closed_ok  (closed_ok),
       .i_clear      (state_clear),
-      .i_e          (e_now_r),
+      .i_handover   ((mode == LOOP_SS) && handover && !stopped),
+      .i_last       (last),
+      .i_skip_en    (skip_en_r),
+      .i_trunc      (trunc_r),
+      .i_e          (e_now),
+      .i_err_neg    (err_raw_r[VERR_W-1]),
+      .i_ramp       (ramp_used),
       .i_fast_next  (fast_next),
       .i_coef_reinit(coef_reinit),
-      .i_prod_b     (prod_b),
-      .i_prod_a     (prod_a),
-      .i_clamp_hi   (clamp_hi),
-      .i_clamp_lo   (clamp_lo),
+      .i_prod       (prod_r),
+      .i_draw_hi    (draw_hi),
+      .i_draw_lo    (draw_lo),
       .o_e1         (e1),
       .o_e2         (e2),
       .o_p1         (p1),
@@ -453,26 +560,32 @@ module mrm_comp
   logic                               duty_valid_r;
 
   assign draw_full = prod_r[COMP_PROD_W-1:DRAW_SHIFT];
-  assign draw = (draw_full > (COMP_PROD_W - DRAW_SHIFT)'(16'hFFFF)) ? 16'hFFFF : draw_full[DUTY_W-1:0];
-  assign clamp_hi = draw > i_cfg.duty_max;
-  assign clamp_lo = draw < i_cfg.duty_min;
-  assign duty_closed = clamp_hi ? i_cfg.duty_max : clamp_lo ? i_cfg.duty_min : draw;
+  assign draw = (draw_full > (COMP_PROD_W - DRAW_SHIFT)'(16'hFFFF)) ? 16'hFFFF :
+      draw_full[DUTY_W-1:0];
+  assign draw_hi = draw > duty_max_r;
+  assign draw_lo = draw < duty_min_r;
+  assign duty_closed = draw_hi ? duty_max_r : draw_lo ? duty_min_r : draw;
   assign ss_full = prod_r[COMP_PROD_W-1:SS_SHIFT];
-  assign duty_ss     = (ss_full > (COMP_PROD_W - SS_SHIFT)'(i_cfg.duty_max)) ? i_cfg.duty_max :
+  assign duty_ss = (ss_full > (COMP_PROD_W - SS_SHIFT)'(duty_max_r)) ? duty_max_r :
       ss_full[DUTY_W-1:0];
 
+  // An update cut short by a rail stop gives zero
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       duty_r       <= '0;
       duty_valid_r <= 1'b0;
     end else begin
-      duty_valid_r <= (step_r == comp_step_t'(COMP_STEP_DUTY));
-      if (step_r == comp_step_t'(COMP_STEP_DUTY)) begin
-        case (mode)
-          LOOP_CLOSED: duty_r <= duty_closed;
-          LOOP_SS:     duty_r <= duty_ss;
-          default:     duty_r <= '0;
-        endcase
+      duty_valid_r <= update_done;
+      if (update_done) begin
+        if (stopped) begin
+          duty_r <= '0;
+        end else if (closed_mode) begin
+          duty_r <= duty_closed;
+        end else if (mode == LOOP_SS) begin
+          duty_r <= duty_ss;
+        end else begin
+          duty_r <= '0;
+        end
       end
     end
   end
@@ -491,9 +604,9 @@ module mrm_comp
       .i_commit_bank(i_coef_commit_bank),
       .i_bank_change(i_bank_change),
       .i_bank       (i_bank),
-      .i_closed     (loop_state == LOOP_CLOSED),
+      .i_closed     ((loop_state == LOOP_SS_CLOSED) || (loop_state == LOOP_CLOSED)),
       .i_arm        (accept),
-      .i_boundary   (update_end && (mode == LOOP_CLOSED)),
+      .i_boundary   (update_end && closed_mode),
       .o_coef       (coef),
       .o_reinit     (coef_reinit),
       .o_pending    (o_coef_pending)
@@ -512,6 +625,8 @@ module mrm_comp
     else $error("mrm_comp duty latency exceeds 18 cycles");
     assert (COMP_STEP_LAST < SAMPLE_SPACING)
     else $error("mrm_comp update outlasts the sample spacing");
+    assert (COMP_STEP_FF >= COMP_STEP_U + 1)
+    else $error("mrm_comp duty multiply issued before onepu is ready");
   end
 
   // Pipeline
@@ -520,23 +635,26 @@ module mrm_comp
   a_duty_latency :
   assert property (accept |-> ##COMP_STEP_END o_duty_valid);
   a_duty_once :
-  assert property (o_duty_valid |-> $past(accept, COMP_STEP_END));
+  assert property (o_duty_valid |-> (step_r == comp_step_t'(COMP_STEP_END)));
 
   // Duty limits
   a_duty_closed :
-  assert property (o_duty_valid && (mode == LOOP_CLOSED) &&
-      (i_cfg.duty_min <= i_cfg.duty_max) |->
-      (o_duty >= i_cfg.duty_min) && (o_duty <= i_cfg.duty_max));
+  assert property (o_duty_valid && closed_mode && !$past(
+      stopped
+  ) && (duty_min_r <= duty_max_r) |-> (o_duty >= duty_min_r) && (o_duty <= duty_max_r));
   a_duty_ss :
-  assert property (o_duty_valid && (mode == LOOP_SS) |-> o_duty <= i_cfg.duty_max);
+  assert property (o_duty_valid && (mode == LOOP_SS) |-> o_duty <= duty_max_r);
   a_duty_open :
   assert property (o_duty_valid && (mode inside {LOOP_OFF, LOOP_WAIT}) |-> o_duty == '0);
+  a_duty_stopped :
+  assert property (update_done && stopped |=> o_duty == '0);
 
   // Fast path
   a_fast_closed :
   assert property (o_fast |-> (loop_state == LOOP_CLOSED));
   a_fast_prompt :
-  assert property ((step_r == comp_step_t'(COMP_STEP_KI)) && fast_next && closed_ok && i_rail_run |=> o_fast);
+  assert property ((step_r == comp_step_t'(COMP_STEP_E)) && fast_next && closed_ok &&
+      (mode == LOOP_CLOSED) && i_rail_run |=> o_fast);
 `endif
 
 endmodule

@@ -1,5 +1,5 @@
 // =============================================================================
-// mrm_comp_start.sv : loop state, soft-start ramp and skip
+// mrm_comp_start.sv : loop state, soft-start ramps and target
 // =============================================================================
 
 module mrm_comp_start
@@ -12,31 +12,59 @@ module mrm_comp_start
     input  logic                     i_phases_ready,
     input  logic                     i_ff_valid,
     input  logic                     i_ff_stale,
+    input  logic                     i_rv_ok,
     input  u16_t                     i_ss_step,
     // Update sequencer
     input  logic                     i_accept,
     input  verr_t                    i_err_raw,
     input  logic                     i_busy,
-    input  logic                     i_update_done,
+    input  comp_step_t               i_step,
+    input  err_t                     i_ed,
+    input  droop_t                   i_droop,
+    input  logic                     i_trunc,
+    input  logic                     i_tstep_load,
+    input  tstep_t                   i_tstep,
     // Loop state now, of the next sample and of the update in flight
     output loop_state_e              o_state,
-    output loop_state_e              o_mode_new,
     output loop_state_e              o_mode,
     output logic        [RAMP_W-1:0] o_ramp,
+    output logic                     o_handover,
+    output logic                     o_last,
+    output logic                     o_stopped,
+    output err_t                     o_e,
     output logic                     o_clear,
     output logic                     o_ss_skip
 );
 
   localparam int RAMP_ONE = 1 << 16;
+  localparam int LAG_W = TSTEP_W + 3;
+  localparam int DIFF_W = E_W + 1;
+  localparam int WINDOW_MAX = -ERR_WINDOW_MIN - 1;
+  localparam logic signed [DIFF_W-1:0] E_MAX = DIFF_W'((1 << (E_W - 1)) - 1);
+  localparam logic signed [DIFF_W-1:0] E_MIN = -DIFF_W'(1 << (E_W - 1));
+
+  typedef logic signed [LAG_W-1:0] lag_t;
+
+  function automatic err_t sat_e(input logic signed [DIFF_W-1:0] x);
+    if (x > E_MAX) begin
+      return err_t'(E_MAX);
+    end else if (x < E_MIN) begin
+      return err_t'(E_MIN);
+    end
+    return err_t'(x);
+  endfunction
 
   loop_state_e state_r;
   loop_state_e state_nxt;
+  logic        update_done;
+
+  assign update_done = (i_step == comp_step_t'(COMP_STEP_DUTY));
 
   // ---------------------------------------------------------------------------
   // Feedforward validity
   // ---------------------------------------------------------------------------
-  logic        ff_seen_r;
-  logic        ff_stale_d_r;
+  logic ff_seen_r;
+  logic ff_stale_d_r;
 
   // Soft start needs an FF accepted since FF last went stale
   always_ff @(posedge i_clk) begin
@@ -55,15 +83,18 @@ module mrm_comp_start
   end
 
   // ---------------------------------------------------------------------------
-  // Mode and ramp of the next update
+  // Mode, ramp and hand-over of the next update
   // ---------------------------------------------------------------------------
   loop_state_e              mode_new;
   logic                     start_ok;
+  logic        [  RAMP_W:0] step_add;
   logic        [  RAMP_W:0] ramp_sum;
   logic        [RAMP_W-1:0] ramp_new;
   logic        [RAMP_W-1:0] ramp_r;
+  logic                     in_window;
+  logic                     handover_new;
 
-  assign start_ok = i_phases_ready && ff_seen_r && !i_ff_stale;
+  assign start_ok = i_phases_ready && ff_seen_r && !i_ff_stale && i_rv_ok;
 
   always_comb begin
     case (state_r)
@@ -72,36 +103,73 @@ module mrm_comp_start
     endcase
   end
 
-  assign ramp_sum = ((state_r == LOOP_SS) ? {1'b0, ramp_r} : '0) + (RAMP_W + 1)'(i_ss_step);
+  assign step_add = (i_ss_step == '0) ? (RAMP_W + 1)'(1) : (RAMP_W + 1)'(i_ss_step);
+  assign ramp_sum = ((state_r == LOOP_SS) ? {1'b0, ramp_r} : '0) + step_add;
   assign ramp_new = (ramp_sum >= (RAMP_W + 1)'(RAMP_ONE)) ? RAMP_W'(RAMP_ONE) : ramp_sum[RAMP_W-1:0];
+
+  assign in_window = ($signed(
+      i_err_raw
+  ) > $signed(
+      VERR_W'(ERR_WINDOW_MIN)
+  )) && ($signed(
+      i_err_raw
+  ) < $signed(
+      VERR_W'(WINDOW_MAX)
+  ));
+  assign handover_new = (i_rv_ok && in_window) ||
+      ((ramp_new == RAMP_W'(RAMP_ONE)) && i_err_raw[VERR_W-1]);
 
   // Update capture
   loop_state_e              mode_r;
   logic        [RAMP_W-1:0] ramp_used_r;
   logic                     raw_nonneg_r;
+  verr_t                    err_raw_r;
+  logic                     handover_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mode_r       <= LOOP_OFF;
       ramp_used_r  <= '0;
       raw_nonneg_r <= 1'b0;
+      err_raw_r    <= '0;
+      handover_r   <= 1'b0;
     end else if (i_accept) begin
       mode_r       <= mode_new;
       ramp_used_r  <= ramp_new;
       raw_nonneg_r <= !i_err_raw[VERR_W-1];
+      err_raw_r    <= i_err_raw;
+      handover_r   <= (mode_new == LOOP_SS) && handover_new;
     end
   end
 
-  assign o_mode_new = mode_new;
   assign o_mode     = mode_r;
   assign o_ramp     = ramp_used_r;
+  assign o_handover = handover_r;
 
   // ---------------------------------------------------------------------------
-  // Clear on OFF and the ramp
+  // Rail stop during an update
+  // ---------------------------------------------------------------------------
+  logic stop_seen_r;
+  logic stopped;
+
+  // A stop up to the cycle that registers the duty cancels the update
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stop_seen_r <= 1'b0;
+    end else begin
+      stop_seen_r <= (stop_seen_r && !i_accept) || !i_rail_run;
+    end
+  end
+
+  assign stopped   = stop_seen_r || !i_rail_run;
+  assign o_stopped = stopped;
+
+  // ---------------------------------------------------------------------------
+  // Clear on OFF and the duty ramp
   // ---------------------------------------------------------------------------
   // OFF clears the loop state only once no update is in flight. An update
   // accepted before the rail stopped still reads the state it began with, and
-  // closed_ok blocks its writes.
+  // the stop blocks its writes.
   logic clear_pending_r;
   logic clear_now;
 
@@ -126,6 +194,110 @@ module mrm_comp_start
   assign o_clear = clear_now;
 
   // ---------------------------------------------------------------------------
+  // Target of the closed ramp
+  // ---------------------------------------------------------------------------
+  // The lag bound and the moved target are registered ahead of the next
+  // update, so that the error of an SS_CLOSED update takes one step.
+  tgt_t                     tgt_r;
+  tgt_t                     tgt_new_r;
+  tgt_t                     tgt_move_r;
+  lag_t                     lag_bound_r;
+  tstep_t                   tstep_r;
+  err_t                     e_r;
+  logic                     last_r;
+
+  logic                     tgt_pos;
+  lag_t                     tgt_wide;
+  lag_t                     tstep_wide;
+  lag_t                     lag_bound;
+  tgt_t                     tgt_move;
+  logic                     lag_hold;
+  logic                     hold;
+  logic signed [DIFF_W-1:0] diff_hold;
+  logic signed [DIFF_W-1:0] diff_move;
+  err_t                     e_closed;
+  tgt_t                     tgt_closed;
+  logic signed [DIFF_W+1:0] tgt_start_sum;
+  tgt_t                     tgt_start;
+  logic signed [     E_W:0] e_abs;
+
+  assign tgt_pos    = !tgt_r[TGT_W-1] && (tgt_r != '0);
+  assign tgt_wide   = LAG_W'(tgt_r);
+  assign tstep_wide = LAG_W'(tstep_r);
+  assign lag_bound  = tgt_pos ? tgt_wide + (tstep_wide <<< 1) : tgt_wide - (tstep_wide <<< 1);
+
+  always_comb begin
+    tgt_move = '0;
+    if (tgt_pos && (tgt_wide > tstep_wide)) begin
+      tgt_move = TGT_W'(tgt_wide - tstep_wide);
+    end else if (!tgt_pos && (-tgt_wide > tstep_wide)) begin
+      tgt_move = TGT_W'(tgt_wide + tstep_wide);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lag_bound_r <= '0;
+      tgt_move_r  <= '0;
+    end else begin
+      lag_bound_r <= lag_bound;
+      tgt_move_r  <= tgt_move;
+    end
+  end
+
+  assign lag_hold = tgt_pos ? (LAG_W'(i_ed) > lag_bound_r) : (LAG_W'(i_ed) < lag_bound_r);
+  assign hold = (tgt_r == '0) || i_trunc || lag_hold;
+  assign diff_hold = DIFF_W'(i_ed) - DIFF_W'(tgt_r);
+  assign diff_move = DIFF_W'(i_ed) - DIFF_W'(tgt_move_r);
+  assign e_closed = hold ? sat_e(diff_hold) : sat_e(diff_move);
+  assign tgt_closed = hold ? tgt_r : tgt_move_r;
+
+  // Hand-over target from the raw sample and the droop
+  assign tgt_start_sum = -((DIFF_W + 2)'(err_raw_r) <<< VERRF_FRAC) - $signed({4'd0, i_droop});
+  assign tgt_start = (tgt_start_sum > (DIFF_W + 2)'(E_MAX)) ? TGT_W'(E_MAX) :
+      (tgt_start_sum < (DIFF_W + 2)'(E_MIN)) ? TGT_W'(E_MIN) : TGT_W'(tgt_start_sum);
+
+  assign e_abs = e_r[E_W-1] ? -(E_W + 1)'(e_r) : (E_W + 1)'(e_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tgt_r     <= '0;
+      tgt_new_r <= '0;
+      tstep_r   <= '0;
+      e_r       <= '0;
+      last_r    <= 1'b0;
+    end else begin
+      if (clear_now) begin
+        tgt_r   <= '0;
+        tstep_r <= '0;
+      end
+
+      if (i_step == comp_step_t'(COMP_STEP_E)) begin
+        e_r       <= (mode_r == LOOP_SS_CLOSED) ? e_closed : i_ed;
+        tgt_new_r <= (mode_r == LOOP_SS_CLOSED) ? tgt_closed : '0;
+      end
+      if (i_step == comp_step_t'(COMP_STEP_B0)) begin
+        last_r <= (mode_r == LOOP_SS_CLOSED) && (tgt_new_r == '0) &&
+            (LAG_W'(e_abs) <= (tstep_wide <<< 1));
+      end
+
+      if (update_done && !stopped) begin
+        if (mode_r == LOOP_SS_CLOSED) begin
+          tgt_r <= tgt_new_r;
+        end else if ((mode_r == LOOP_SS) && handover_r) begin
+          tgt_r <= tgt_start;
+        end
+      end
+      if (i_tstep_load && !stopped) begin
+        tstep_r <= (i_tstep == '0) ? tstep_t'(1) : i_tstep;
+      end
+    end
+  end
+
+  assign o_e    = e_r;
+  assign o_last = last_r;
+
+  // ---------------------------------------------------------------------------
   // Loop state and soft-start skip
   // ---------------------------------------------------------------------------
   logic ss_skip_r;
@@ -133,14 +305,18 @@ module mrm_comp_start
   always_comb begin
     state_nxt = state_r;
     case (state_r)
-      LOOP_OFF:  state_nxt = LOOP_WAIT;
-      LOOP_WAIT: if (i_accept && (mode_new == LOOP_SS)) state_nxt = LOOP_SS;
-      LOOP_SS: begin
-        if (i_update_done && (mode_r == LOOP_SS) && (ramp_used_r == RAMP_W'(RAMP_ONE))) begin
+      LOOP_OFF: state_nxt = LOOP_WAIT;
+      LOOP_WAIT, LOOP_SS: begin
+        if (update_done && (mode_r == LOOP_SS)) begin
+          state_nxt = handover_r ? LOOP_SS_CLOSED : LOOP_SS;
+        end
+      end
+      LOOP_SS_CLOSED: begin
+        if (update_done && (mode_r == LOOP_SS_CLOSED) && last_r) begin
           state_nxt = LOOP_CLOSED;
         end
       end
-      default:   ;
+      default:  ;
     endcase
     if (!i_rail_run) begin
       state_nxt = LOOP_OFF;
@@ -153,10 +329,10 @@ module mrm_comp_start
       ss_skip_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
-      if (state_nxt != LOOP_SS) begin
+      if (state_nxt == LOOP_OFF) begin
         ss_skip_r <= 1'b0;
-      end else if (i_update_done && (mode_r == LOOP_SS)) begin
-        ss_skip_r <= raw_nonneg_r;
+      end else if (update_done) begin
+        ss_skip_r <= (mode_r == LOOP_SS) && raw_nonneg_r && !stopped;
       end
     end
   end
@@ -173,28 +349,43 @@ module mrm_comp_start
   default disable iff (!i_rst_n);
 
   logic in_wait;
-  logic in_ss;
+  logic in_open;
+  logic in_ramp;
   logic in_closed;
 
   assign in_wait   = (state_r == LOOP_WAIT);
-  assign in_ss     = (state_r == LOOP_SS);
+  assign in_open   = (state_r == LOOP_SS);
+  assign in_ramp   = (state_r == LOOP_SS_CLOSED);
   assign in_closed = (state_r == LOOP_CLOSED);
 
-  // Loop states
-  a_closed_from_ss :
-  assert property ($rose(in_closed) |-> $past(in_ss));
-  a_ss_from_wait :
-  assert property ($rose(in_ss) |-> $past(in_wait));
-  a_skip_in_ss :
-  assert property (o_ss_skip |-> in_ss);
+  // Loop state order
+  a_state_legal :
+  assert property (state_r inside {LOOP_OFF, LOOP_WAIT, LOOP_SS, LOOP_SS_CLOSED, LOOP_CLOSED});
+  a_closed_from_ramp :
+  assert property ($rose(in_closed) |-> $past(in_ramp));
+  a_ramp_from_open :
+  assert property ($rose(in_ramp) |-> $past(in_open || in_wait));
+  a_open_from_wait :
+  assert property ($rose(in_open) |-> $past(in_wait));
+  a_wait_from_off :
+  assert property ($rose(in_wait) |-> $past(state_r == LOOP_OFF));
+  a_skip_in_open :
+  assert property (o_ss_skip |-> (in_open || in_ramp));
 
-  // Ramp
+  // Ramp and target
   a_ramp_cleared :
   assert property (clear_now && !(i_accept && (mode_new == LOOP_SS)) |=> (ramp_r == '0));
   a_ramp_cleared_in_wait :
-  assert property (in_wait && !i_busy && !clear_pending_r |-> (ramp_r == '0));
+  assert property (in_wait && !i_busy && !clear_pending_r |-> (ramp_r == '0) && (tgt_r == '0));
   a_ramp_limit :
   assert property (ramp_r <= RAMP_W'(RAMP_ONE));
+  a_target_towards_zero :
+  assert property (update_done && (mode_r == LOOP_SS_CLOSED) && !stopped |->
+      ((tgt_r[TGT_W-1] == tgt_new_r[TGT_W-1]) || (tgt_new_r == '0)) &&
+      ((tgt_r[TGT_W-1] ? -LAG_W'(tgt_new_r) : LAG_W'(tgt_new_r)) <=
+       (tgt_r[TGT_W-1] ? -LAG_W'(tgt_r) : LAG_W'(tgt_r))));
+  a_done_on_target :
+  assert property ($rose(in_closed) |-> (tgt_r == '0));
 `endif
 
 endmodule

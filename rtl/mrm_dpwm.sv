@@ -266,7 +266,8 @@ module mrm_dpwm
   // ---------------------------------------------------------------------------
   logic skip_mode;
 
-  assign skip_mode = i_cfg.skip_en || (i_loop_state == LOOP_SS);
+  // Diode emulation through the whole start-up
+  assign skip_mode = i_cfg.skip_en || (i_loop_state inside {LOOP_WAIT, LOOP_SS, LOOP_SS_CLOSED});
 
   for (genvar p = 0; p < NPH; p++) begin : g_chan
     mrm_dpwm_chan u_chan (

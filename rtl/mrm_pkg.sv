@@ -155,31 +155,42 @@ package mrm_pkg;
   // Compensator update schedule and shared multiplier
   //   steps     counted from the accepted sample
   //   products  read COMP_MUL_LAT steps after their issue
+  //   operands  s25 by s33, three partial products of the wide operand
   // ---------------------------------------------------------------------------
-  localparam int COMP_STEP_W    = 5;
-  localparam int COMP_MUL_W     = 25;
-  localparam int COMP_PROD_W    = 50;
-  localparam int COMP_SUM_W     = COMP_PROD_W - B_SHIFT;
-  localparam int COMP_MUL_LAT   = 3;
-  localparam int COMP_STEP_KI   = 1;
-  localparam int COMP_STEP_P    = COMP_MUL_LAT;
-  localparam int COMP_STEP_I    = COMP_STEP_KI + COMP_MUL_LAT;
-  localparam int COMP_STEP_U    = COMP_STEP_I + 1;
-  localparam int COMP_STEP_FF   = COMP_STEP_U + 1;
-  localparam int COMP_STEP_DUTY = COMP_STEP_FF + COMP_MUL_LAT;
-  localparam int COMP_STEP_END  = COMP_STEP_DUTY + 1;
-  localparam int COMP_STEP_G    = COMP_STEP_END + 1;
-  localparam int COMP_STEP_B1   = COMP_STEP_G + 1;
-  localparam int COMP_STEP_B2   = COMP_STEP_B1 + 1;
-  localparam int COMP_STEP_PDC  = COMP_STEP_G + COMP_MUL_LAT;
-  localparam int COMP_STEP_A1   = COMP_STEP_PDC + 1;
-  localparam int COMP_STEP_A2   = COMP_STEP_A1 + 1;
-  localparam int COMP_STEP_LAST = COMP_STEP_A2 + COMP_MUL_LAT;
+  localparam int COMP_STEP_W      = 5;
+  localparam int COMP_MUL_A_W     = 25;
+  localparam int COMP_MUL_B_W     = 33;
+  localparam int COMP_PROD_W      = COMP_MUL_A_W + COMP_MUL_B_W;
+  localparam int COMP_SUM_W       = 40;
+  localparam int COMP_MUL_LAT     = 3;
+  localparam int COMP_STEP_E      = 1;
+  localparam int COMP_STEP_B0     = 2;
+  localparam int COMP_STEP_KI     = 3;
+  localparam int COMP_STEP_UM     = COMP_STEP_E + COMP_MUL_LAT;
+  localparam int COMP_STEP_P      = COMP_STEP_B0 + COMP_MUL_LAT;
+  localparam int COMP_STEP_I      = COMP_STEP_KI + COMP_MUL_LAT;
+  localparam int COMP_STEP_USUM   = COMP_STEP_I + 1;
+  localparam int COMP_STEP_U      = COMP_STEP_USUM + 1;
+  localparam int COMP_STEP_FF     = COMP_STEP_U + 1;
+  localparam int COMP_STEP_REL    = COMP_STEP_FF + 1;
+  localparam int COMP_STEP_DUTY   = COMP_STEP_FF + COMP_MUL_LAT;
+  localparam int COMP_STEP_END    = COMP_STEP_DUTY + 1;
+  localparam int COMP_STEP_G      = COMP_STEP_END + 1;
+  localparam int COMP_STEP_B1     = COMP_STEP_G + 1;
+  localparam int COMP_STEP_B2     = COMP_STEP_B1 + 1;
+  localparam int COMP_STEP_PDC    = COMP_STEP_G + COMP_MUL_LAT;
+  localparam int COMP_STEP_REINIT = COMP_STEP_PDC + 1;
+  localparam int COMP_STEP_A1     = COMP_STEP_REINIT + 1;
+  localparam int COMP_STEP_A2     = COMP_STEP_A1 + 1;
+  localparam int COMP_STEP_LAST   = COMP_STEP_A2 + COMP_MUL_LAT;
+  localparam int TSTEP_W          = 20;
 
-  typedef logic        [COMP_STEP_W-1:0] comp_step_t;
-  typedef logic signed [COMP_MUL_W-1:0]  comp_mul_t;
-  typedef logic signed [COMP_PROD_W-1:0] comp_prod_t;
-  typedef logic signed [COMP_SUM_W-1:0]  comp_sum_t;
+  typedef logic        [COMP_STEP_W-1:0]  comp_step_t;
+  typedef logic signed [COMP_MUL_A_W-1:0] comp_mul_a_t;
+  typedef logic signed [COMP_MUL_B_W-1:0] comp_mul_b_t;
+  typedef logic signed [COMP_PROD_W-1:0]  comp_prod_t;
+  typedef logic signed [COMP_SUM_W-1:0]   comp_sum_t;
+  typedef logic        [TSTEP_W-1:0]      tstep_t;
 
   // ---------------------------------------------------------------------------
   // Divider

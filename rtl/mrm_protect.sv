@@ -24,6 +24,10 @@ module mrm_protect
     input  loop_state_e            i_loop_state,
     input  logic         [NPH-1:0] i_period_start,
     input  logic         [NPH-1:0] i_truncated,
+    input  logic         [NPH-1:0] i_switching,
+    // Compensator
+    input  logic                   i_accept,
+    output logic                   o_trunc_flag,
     input  logic         [NPH-1:0] i_evt_wake_timeout,
     input  logic         [NPH-1:0] i_evt_ready_stuck,
     input  logic         [NPH-1:0] i_evt_ready_lost,
@@ -45,6 +49,8 @@ module mrm_protect
 
   localparam int COUNT_W = 8;
   localparam int VINUV_W = VINF_W + 1;
+  localparam int OV_W = VERR_W + 2;
+  localparam int OV_MARGIN = 20;
 
   typedef logic [COUNT_W-1:0] count_t;
 
@@ -114,6 +120,44 @@ module mrm_protect
   end
 
   // ---------------------------------------------------------------------------
+  // Truncation flag of each accepted sample
+  // ---------------------------------------------------------------------------
+  logic [NPH-1:0] trunc_run_r;
+  logic [NPH-1:0] trunc_run_nxt;
+  logic           trunc_flag_r;
+
+  // A run ends at a period start after a period without truncation, the
+  // same condition that restarts the count
+  always_comb begin
+    for (int p = 0; p < NPH; p++) begin
+      trunc_run_nxt[p] = trunc_run_r[p];
+      if (i_period_start[p] && !trunc_seen_r[p]) begin
+        trunc_run_nxt[p] = 1'b0;
+      end
+      if (i_truncated[p]) begin
+        trunc_run_nxt[p] = 1'b1;
+      end
+      if (!i_switching[p]) begin
+        trunc_run_nxt[p] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trunc_run_r  <= '0;
+      trunc_flag_r <= 1'b0;
+    end else begin
+      trunc_run_r <= trunc_run_nxt;
+      if (i_accept) begin
+        trunc_flag_r <= (trunc_run_r != '0) || (i_truncated != '0);
+      end
+    end
+  end
+
+  assign o_trunc_flag = trunc_flag_r;
+
+  // ---------------------------------------------------------------------------
   // Phase causes
   // ---------------------------------------------------------------------------
   phase_cause_t [NPH-1:0] phase_cause_r;
@@ -156,18 +200,54 @@ module mrm_protect
   logic   err_above;
   logic   err_below;
 
+  // Soft start may hold a pre-biased output, so its OV threshold starts from
+  // the level seen as the open ramp begins
+  typedef logic signed [OV_W-1:0] ov_t;
+
+  loop_state_e loop_prev_r;
+  verr_t       raw_last_r;
+  verr_t       raw_seen;
+  ov_t         prebias_r;
+  logic        enter_open;
+  logic        soft_start;
+  logic        err_over;
+
+  // raw > max(OV_TH, prebias) as two compares. A sample in the entry cycle
+  // sets the prebias itself and so never lies above it.
+  assign enter_open = (i_loop_state == LOOP_SS) && (loop_prev_r != LOOP_SS);
+  assign soft_start = (i_loop_state == LOOP_SS) || (i_loop_state == LOOP_SS_CLOSED);
+  assign raw_seen   = i_err_valid ? i_err_raw : raw_last_r;
+  assign err_over   = err_above && (!soft_start || (!enter_open && (OV_W'(i_err_raw) > prebias_r)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loop_prev_r <= LOOP_OFF;
+      raw_last_r  <= '0;
+      prebias_r   <= '0;
+    end else begin
+      loop_prev_r <= i_loop_state;
+      if (enter_open) begin
+        prebias_r <= OV_W'(raw_seen) + ov_t'(OV_MARGIN);
+      end
+      if (i_err_valid) begin
+        raw_last_r <= i_err_raw;
+      end
+    end
+  end
+
   assign err_above = $signed(i_err_raw) > $signed(i_cfg.ov_th);
   assign err_below = $signed(i_err_raw) < $signed(i_cfg.uv_th);
   assign ov_need   = (i_cfg.ov_count == '0) ? count_t'(1) : i_cfg.ov_count;
   assign uv_need   = (i_cfg.uv_count == '0) ? count_t'(1) : i_cfg.uv_count;
 
-  // Undervoltage runs count only while the loop is closed
+  // Undervoltage runs count only while the loop is closed, and overvoltage
+  // runs only while it switches
   always_comb begin
     ov_count_nxt = ov_count_r;
     uv_count_nxt = uv_count_r;
 
     if (i_err_valid) begin
-      if (!err_above) begin
+      if (!err_over || (i_loop_state == LOOP_OFF) || (i_loop_state == LOOP_WAIT)) begin
         ov_count_nxt = '0;
       end else if (ov_count_r != '1) begin
         ov_count_nxt = ov_count_r + 1'b1;
@@ -267,6 +347,15 @@ module mrm_protect
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  a_trunc_flag_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_accept |=> $stable(o_trunc_flag));
+  a_trunc_flag_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_accept && (i_truncated != '0) |=> o_trunc_flag);
+  a_ov_quiet_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_err_valid && (i_loop_state inside {LOOP_OFF, LOOP_WAIT}) |=> (ov_count_r == '0));
+
   a_drive_needs_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_drive_ok != '0) |-> o_rail_run);
 
@@ -299,6 +388,9 @@ module mrm_protect
     ) >= $past(
         i_cfg.oc_limit[p]
     ))));
+
+    a_trunc_run_switching :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_switching[p] |=> !trunc_run_r[p]);
 
     a_oc_count_zero :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

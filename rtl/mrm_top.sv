@@ -157,6 +157,11 @@ module mrm_top
   logic                           ff_stale;
   logic                           share_valid;
   share_t                         share;
+  logic                           rv_valid;
+  rv_t                            rv;
+  logic                           rv_ok;
+  logic                           comp_accept;
+  logic                           trunc_flag;
 
   // Phase manager
   logic [NPH-1:0]                 switching;
@@ -367,8 +372,13 @@ module mrm_top
       .i_ff_valid        (ff_valid),
       .i_ff              (ff),
       .i_ff_stale        (ff_stale),
+      .i_rv_valid        (rv_valid),
+      .i_rv              (rv),
+      .i_rv_ok           (rv_ok),
       .i_rail_run        (rail_run),
       .i_phases_ready    (phases_ready),
+      .i_trunc_flag      (trunc_flag),
+      .o_accept          (comp_accept),
       .i_bank            (bank),
       .i_bank_change     (bank_change),
       .i_coef_commit     (coef_commit),
@@ -405,7 +415,10 @@ module mrm_top
       .o_ff         (ff),
       .o_ff_stale   (ff_stale),
       .o_share_valid(share_valid),
-      .o_share      (share)
+      .o_share      (share),
+      .o_rv_valid   (rv_valid),
+      .o_rv         (rv),
+      .o_rv_ok      (rv_ok)
   );
 
   // ---------------------------------------------------------------------------
@@ -498,6 +511,9 @@ module mrm_top
       .i_loop_state      (loop_state),
       .i_period_start    (period_start),
       .i_truncated       (truncated),
+      .i_switching       (switching),
+      .i_accept          (comp_accept),
+      .o_trunc_flag      (trunc_flag),
       .i_evt_wake_timeout(evt_wake_timeout),
       .i_evt_ready_stuck (evt_ready_stuck),
       .i_evt_ready_lost  (evt_ready_lost),

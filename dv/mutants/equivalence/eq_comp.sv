@@ -17,8 +17,13 @@ module eq_comp
     input  logic               i_ff_valid,
     input  ff_t                i_ff,
     input  logic               i_ff_stale,
+    input  logic               i_rv_valid,
+    input  rv_t                i_rv,
+    input  logic               i_rv_ok,
     input  logic               i_rail_run,
     input  logic               i_phases_ready,
+    input  logic               i_trunc_flag,
+    output logic               o_accept,
     input  bank_t              i_bank,
     input  logic               i_bank_change,
     input  logic               i_coef_commit,
@@ -38,6 +43,7 @@ module eq_comp
     output logic               o_coef_pending
 );
 
+  logic               accept;
   logic               duty_valid;
   duty_t              duty;
   loop_state_e        loop_state;
@@ -63,8 +69,13 @@ module eq_comp
       .i_ff_valid        (i_ff_valid),
       .i_ff              (i_ff),
       .i_ff_stale        (i_ff_stale),
+      .i_rv_valid        (i_rv_valid),
+      .i_rv              (i_rv),
+      .i_rv_ok           (i_rv_ok),
       .i_rail_run        (i_rail_run),
       .i_phases_ready    (i_phases_ready),
+      .i_trunc_flag      (i_trunc_flag),
+      .o_accept          (accept),
       .i_bank            (i_bank),
       .i_bank_change     (i_bank_change),
       .i_coef_commit     (i_coef_commit),
@@ -88,6 +99,7 @@ module eq_comp
   // proof must keep the loop state register apart from its port. The extra
   // stage delays every output equally and leaves the comparison intact.
   always_ff @(posedge i_clk) begin
+    o_accept       <= accept;
     o_duty_valid   <= duty_valid;
     o_duty         <= duty;
     o_loop_state   <= loop_state;

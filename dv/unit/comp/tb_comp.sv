@@ -32,6 +32,11 @@ module tb_comp;
   logic               ff_valid;
   ff_t                ff;
   logic               ff_stale;
+  logic               rv_valid;
+  rv_t                rv;
+  logic               rv_ok;
+  logic               trunc_flag;
+  logic               accept;
   logic               rail_run;
   logic               phases_ready;
   bank_t              bank;
@@ -66,8 +71,13 @@ module tb_comp;
       .i_ff_valid        (ff_valid),
       .i_ff              (ff),
       .i_ff_stale        (ff_stale),
+      .i_rv_valid        (rv_valid),
+      .i_rv              (rv),
+      .i_rv_ok           (rv_ok),
       .i_rail_run        (rail_run),
       .i_phases_ready    (phases_ready),
+      .i_trunc_flag      (trunc_flag),
+      .o_accept          (accept),
       .i_bank            (bank),
       .i_bank_change     (bank_change),
       .i_coef_commit     (coef_commit),
@@ -97,7 +107,6 @@ module tb_comp;
     longint droop;
     longint u;
     longint i_law;
-    longint i_after;
     longint fast;
     longint ss_skip;
     longint pending;
@@ -139,9 +148,16 @@ module tb_comp;
   longint        seen_close;
   longint        seen_stop;
   longint        seen_sat;
-  longint        seen_state      [4];
+  longint        seen_state      [8];
+  longint        seen_handover;
+  longint        seen_release;
+  longint        seen_trunc;
+  bit            trunc_pick;
+  bit            trunc_hold;
+  int            trunc_percent;
   bit      [2:0] request_mask;
   longint        twin_over;
+  longint        twin_u_over;
   longint        twin_count;
 
   function automatic void check(string what, longint seen, longint expected);
@@ -171,19 +187,25 @@ module tb_comp;
     return $urandom_range(99) < percent;
   endfunction
 
+  function automatic bit closed_state(longint state);
+    return state == LOOP_SS_CLOSED || state == LOOP_CLOSED;
+  endfunction
+
   task automatic idle_inputs();
     err_valid   = 1'b0;
     itot_valid  = 1'b0;
     ff_valid    = 1'b0;
+    rv_valid    = 1'b0;
+    trunc_flag  = trunc_hold;
     bank_change = 1'b0;
     coef_commit = 1'b0;
     drop_clr    = 1'b0;
   endtask
 
   task automatic send_cfg();
-    mrm_ref_comp_cfg(int'(cfg.duty_min), int'(cfg.duty_max), int'(cfg.ss_step), int'(cfg.fp_entry),
-                     int'(cfg.fp_exit), int'(cfg.fp_slope), int'(cfg.slope_en), int'(cfg.fp_max_on),
-                     int'(cfg.fp_holdoff));
+    mrm_ref_comp_cfg(int'(cfg.duty_min), int'(cfg.duty_max), int'(cfg.ss_step), int'(cfg.vref),
+                     int'(cfg.skip_en), int'(cfg.fp_entry), int'(cfg.fp_exit), int'(cfg.fp_slope),
+                     int'(cfg.slope_en), int'(cfg.fp_max_on), int'(cfg.fp_holdoff));
   endtask
 
   task automatic random_cfg();
@@ -198,6 +220,15 @@ module tb_comp;
     cfg.fp_holdoff = 16'(range(0, 6));
     cfg.rll        = 16'(range(0, 3000));
     cfg.ll_en      = chance(60);
+    cfg.skip_en    = chance(40);
+    cfg.vref       = chance(10) ? 16'(range(0, 1700)) : 16'(range(1700, 12800));
+  endtask
+
+  // Reciprocal of the present VREF, as the divider client gives it
+  task automatic send_rv(bit ok);
+    rv_valid = 1'b1;
+    rv       = rv_t'(mrm_ref_rcp(int'(cfg.vref)));
+    rv_ok    = ok;
   endtask
 
   // Designed banks for every phase count, or small random banks
@@ -244,17 +275,20 @@ module tb_comp;
     state_prev     = int'(mrm_ref_comp_get("state"));
     fast_before    = mrm_ref_comp_get("fast");
     pending_before = mrm_ref_comp_get("pending");
+    mrm_ref_comp_rv(cycle, int'(rv_valid), int'(rv), int'(rv_ok));
     if (err_valid) begin
       last_sample = cycle;
-      accepted = mrm_ref_comp_sample(cycle, int'(err_raw), int'(err_filt), int'(phases_ready));
+      trunc_pick = chance(trunc_percent);
+      accepted = mrm_ref_comp_sample(cycle, int'(err_raw), int'(err_filt), int'(phases_ready),
+                                     int'(trunc_pick));
       if (accepted != 0) begin
+        trunc_hold      = trunc_pick;
         u.cycle         = cycle;
         u.duty          = mrm_ref_comp_get("duty");
         u.e             = mrm_ref_comp_get("e");
         u.droop         = mrm_ref_comp_get("droop");
         u.u             = mrm_ref_comp_get("u");
         u.i_law         = mrm_ref_comp_get("i");
-        u.i_after       = mrm_ref_comp_get("i_after");
         u.fast          = mrm_ref_comp_get("fast");
         u.ss_skip       = mrm_ref_comp_get("ss_skip");
         u.pending       = mrm_ref_comp_get("pending");
@@ -270,7 +304,10 @@ module tb_comp;
         if (pending_before != 0 && u.pending == 0) pending_clear = cycle + SETTLE;
         seen_reinit += mrm_ref_comp_get("reinit");
         seen_fast += longint'(u.fast_rise);
-        seen_close += longint'(u.state_before == LOOP_SS && u.state_after == LOOP_CLOSED);
+        seen_close += longint'(u.state_before == LOOP_SS_CLOSED && u.state_after == LOOP_CLOSED);
+        seen_handover += mrm_ref_comp_get("handover");
+        seen_release += mrm_ref_comp_get("release");
+        seen_trunc += longint'(trunc_pick && u.state_before inside {LOOP_SS_CLOSED, LOOP_CLOSED});
         seen_sat += longint'(u.u == 8388607 || u.u == -8388608);
         seen_state[u.state_before]++;
         state_before = state_prev;
@@ -278,7 +315,14 @@ module tb_comp;
         if (twin_phase) twin_compare(u);
       end
     end
+    if (duty_valid) mrm_ref_comp_duty(cycle);
     mrm_ref_comp_rail(cycle, int'(rail_run));
+    // an update that a rail stop cancels gives the model's duty of zero
+    if (mrm_ref_comp_get("aborted") != 0) begin
+      foreach (duty_queue[n]) begin
+        if (duty_queue[n].cycle == last_accept) duty_queue[n].duty = mrm_ref_comp_get("duty");
+      end
+    end
     mrm_ref_comp_ff(cycle, int'(ff_valid), int'(ff), int'(ff_stale));
     if (itot_valid) begin
       mrm_ref_comp_itot(cycle, int'(itot), int'(cfg.rll), int'(cfg.ll_en));
@@ -357,13 +401,12 @@ module tb_comp;
       update_t u = settle_queue.pop_front();
       if (trace) begin
         $display("trace %0d: state %0d->%0d e %0d u %0d/%0d i %0d/%0d fast %0d/%0d skip %0d/%0d%s",
-                 u.cycle, u.state_before, u.state_after, u.e, u.u, u_value, u.i_after, integ,
-                 u.fast, fast, u.ss_skip, ss_skip, u.disturbed ? " disturbed" : "");
+                 u.cycle, u.state_before, u.state_after, u.e, u.u, u_value, u.i_law, integ, u.fast,
+                 fast, u.ss_skip, ss_skip, u.disturbed ? " disturbed" : "");
       end
       if (!u.disturbed) begin
         check("u", longint'(u_value), u.u);
-        // the integrator may show the re-initialized value or the one the law gave
-        check_true("integrator", longint'(integ) == u.i_after || longint'(integ) == u.i_law);
+        check("integrator", longint'(integ), u.i_law);
         check("fast", longint'(fast), u.fast);
         check("ss_skip", longint'(ss_skip), u.ss_skip);
         if (u.droop_checked && cycle - last_itot > SETTLE + 4) begin
@@ -406,7 +449,7 @@ module tb_comp;
     real twin_duty;
     twin_u = mrm_twin_update(real'(u.e));
     if (u.state_before == LOOP_CLOSED) begin
-      twin_duty = real'(TWIN_FF) / 256.0 * (1.0 + twin_u / 4194304.0);
+      twin_duty = mrm_twin_duty(twin_u, int'(TWIN_FF));
       error = real'(u.duty) - twin_duty;
       if (error < 0) error = -error;
       if (error > twin_max) twin_max = error;
@@ -414,6 +457,7 @@ module tb_comp;
       error = real'(u.u) - twin_u;
       if (error < 0) error = -error;
       if (error > twin_u_drift) twin_u_drift = error;
+      if (error > TWIN_TOL) twin_u_over++;
       if (u.u > twin_umax) twin_umax = u.u;
       if (-u.u > twin_umax) twin_umax = -u.u;
       twin_count++;
@@ -470,7 +514,13 @@ module tb_comp;
     if (cycle >= next_sample) begin
       err_valid = 1'b1;
       err_raw   = verr_t'(range(-40, 40));
-      err_filt  = chance(50) ? verrf_t'(signed'(err_raw) * 64) : verrf_t'(range(-5000, 5000));
+      // outside the window ADC's range the open ramp goes on
+      if (chance(model_state inside {LOOP_WAIT, LOOP_SS} ? 70 : 15)) begin
+        err_raw = chance(50) ? verr_t'(-512) : verr_t'(511);
+      end else if (chance(10)) begin
+        err_raw = verr_t'(range(-512, 511));
+      end
+      err_filt = chance(50) ? verrf_t'(signed'(err_raw) * 64) : verrf_t'(range(-5000, 5000));
       if (chance(3)) err_filt = verrf_t'(range(-32768, 32767));
       if (model_state == LOOP_CLOSED && cycle - last_itot > 4 && chance(15)) boundary_sample();
       next_sample = cycle + sample_gap(allow_close);
@@ -493,11 +543,21 @@ module tb_comp;
 
     if (chance(2) && !near_sample) phases_ready = chance(80);
 
+    // a reciprocal for the present VREF, and rv_ok that may fall away from samples
+    if (chance(1)) begin
+      send_rv(chance(95));
+    end else if (rv_ok && !near_sample && $urandom_range(2999) == 0) begin
+      rv_ok = 1'b0;
+    end
+
     // Requests avoid only the update that closes the loop, whose switch time is free
-    if (allow_requests &&
-        ((model_state == LOOP_CLOSED && !(outstanding && state_before != LOOP_CLOSED &&
-                                          cycle - last_accept <= SETTLE)) ||
-         (model_state != LOOP_CLOSED && !err_valid && cycle - last_accept > SETTLE))) begin
+    if (allow_requests && ((closed_state(
+            model_state
+        ) && !(outstanding && !closed_state(
+            state_before
+        ) && cycle - last_accept <= SETTLE)) || (!closed_state(
+            model_state
+        ) && !err_valid && cycle - last_accept > SETTLE))) begin
       if (request_mask[0] && chance(1)) begin
         bank_change = 1'b1;
         bank        = bank_t'($urandom_range(3));
@@ -595,8 +655,11 @@ module tb_comp;
         cfg.ss_step     = 16'hFFFF;
         cfg.fp_entry    = 16'hFFFF;
         cfg.slope_en    = 1'b0;
+        cfg.skip_en     = 1'b0;
+        cfg.vref        = RST_VREF;
         cfg.coef_shadow = designed[$urandom_range(7)];
         send_cfg();
+        trunc_percent = 0;
       end
       if (n == 42) begin
         coef_commit      = 1'b1;
@@ -605,6 +668,7 @@ module tb_comp;
         ff               = ff_t'(TWIN_FF);
         ff_stale         = 1'b0;
         phases_ready     = 1'b1;
+        send_rv(1'b1);
       end
       if (n == 47) rail_run = 1'b1;
       end_cycle();
@@ -625,9 +689,12 @@ module tb_comp;
       end_cycle();
     end
 
+    // the twin starts from the state the release preset left
     mrm_twin_reset();
     mrm_twin_load(int'(cfg.coef_shadow.ki), int'(cfg.coef_shadow.b0), int'(cfg.coef_shadow.b1),
                   int'(cfg.coef_shadow.b2), int'(cfg.coef_shadow.a1), int'(cfg.coef_shadow.a2));
+    mrm_twin_state(mrm_ref_comp_get("state_i"), mrm_ref_comp_get("state_p1"), mrm_ref_comp_get(
+                   "state_p2"), mrm_ref_comp_get("state_e1"), mrm_ref_comp_get("state_e2"));
     twin_phase = 1'b1;
     start = mrm_ref_comp_get("updates");
     while (mrm_ref_comp_get(
@@ -646,9 +713,12 @@ module tb_comp;
     end
     twin_phase = 1'b0;
 
-    $display("twin: %0d closed updates, max |u| %0d, max |D - twin| %0.3f duty LSB, %0d above %0d LSB, max |u - twin| %0.1f u LSB",
-             twin_count, twin_umax, twin_max, twin_over, TWIN_TOL, twin_u_drift);
+    $display(
+        "twin: %0d closed updates, max |u| %0d, max |D - twin| %0.3f duty LSB, %0d above %0d LSB, max |u - twin| %0.1f u LSB",
+        twin_count, twin_umax, twin_max, twin_over, TWIN_TOL, twin_u_drift);
     check_true("u stays unsaturated over the twin run", twin_umax < (1 << 22));
+    check_true("u within 2 LSB of the twin over the run",
+               twin_count >= updates && twin_u_over == 0);
     check_true("duty within 2 LSB of the twin over the run",
                twin_count >= updates && twin_max <= TWIN_TOL);
   endtask
@@ -665,7 +735,12 @@ module tb_comp;
     cfg.fp_max_on    = RST_FP_MAX_ON;
     cfg.fp_holdoff   = RST_FP_HOLDOFF;
     cfg.fp_exit      = RST_FP_EXIT;
+    cfg.vref         = RST_VREF;
     rst_n            = 1'b0;
+    rv               = '0;
+    rv_ok            = 1'b0;
+    trunc_hold       = 1'b0;
+    trunc_percent    = 10;
     err_raw          = '0;
     err_filt         = '0;
     itot             = '0;
@@ -695,7 +770,11 @@ module tb_comp;
     seen_close     = 0;
     seen_stop      = 0;
     seen_sat       = 0;
-    seen_state     = '{0, 0, 0, 0};
+    seen_state     = '{0, 0, 0, 0, 0, 0, 0, 0};
+    seen_handover  = 0;
+    seen_release   = 0;
+    seen_trunc     = 0;
+    twin_u_over    = 0;
     outstanding    = 1'b0;
     twin_phase     = 1'b0;
     twin_max       = 0.0;
@@ -751,9 +830,12 @@ module tb_comp;
     end
     check("updates left without a duty", duty_queue.size(), 0);
 
-    $display("updates %0d (OFF %0d, WAIT %0d, SOFT_START %0d, CLOSED %0d), drops %0d",
-             mrm_ref_comp_get("updates"), seen_state[0], seen_state[1], seen_state[2],
-             seen_state[3], mrm_ref_comp_get("drops"));
+    $display("updates %0d (OFF %0d, WAIT %0d, SS_OPEN %0d, SS_CLOSED %0d, CLOSED %0d), drops %0d",
+             mrm_ref_comp_get("updates"), seen_state[LOOP_OFF], seen_state[LOOP_WAIT],
+             seen_state[LOOP_SS], seen_state[LOOP_SS_CLOSED], seen_state[LOOP_CLOSED],
+             mrm_ref_comp_get("drops"));
+    $display("hand-overs %0d, release presets %0d, closed updates with T set %0d", seen_handover,
+             seen_release, seen_trunc);
     $display("re-initializations %0d, fast entries %0d, loop closings %0d, u saturated %0d",
              seen_reinit, seen_fast, seen_close, seen_sat);
     $display("rail stops during an update %0d", seen_stop);

@@ -30,6 +30,9 @@ module tb_div_arb;
   logic              ff_stale;
   logic              share_valid;
   share_t            share;
+  logic              rv_valid;
+  rv_t               rv;
+  logic              rv_ok;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -48,7 +51,10 @@ module tb_div_arb;
       .o_ff         (ff),
       .o_ff_stale   (ff_stale),
       .o_share_valid(share_valid),
-      .o_share      (share)
+      .o_share      (share),
+      .o_rv_valid   (rv_valid),
+      .o_rv         (rv),
+      .o_rv_ok      (rv_ok)
   );
 
   // ---------------------------------------------------------------------------
@@ -88,6 +94,7 @@ module tb_div_arb;
   int              cycle;
   event_t          ff_seen    [$];
   event_t          share_seen [$];
+  event_t          rv_seen    [$];
   longint unsigned rng = SEED;
 
   function automatic longint unsigned next_rand();
@@ -132,6 +139,9 @@ module tb_div_arb;
         end
         if (share_valid) begin
           share_seen.push_back(event_t'{cycle, longint'(share)});
+        end
+        if (rv_valid) begin
+          rv_seen.push_back(event_t'{cycle, longint'(rv)});
         end
         if ((uv_before && !ff_stale) || (ff_valid && ff_stale) || (ff_valid && share_valid) ||
             (stale_before && !ff_stale && !ff_valid) || (!stale_before && ff_stale && !uv_before) ||
@@ -525,6 +535,37 @@ module tb_div_arb;
     check(ff_seen.size() > 100 && share_seen.size() > 100, "soak delivered enough results");
   endtask
 
+  // The reciprocal client runs whenever no RV is valid for the present VREF,
+  // Vin undervoltage included, and a VREF that overflows the quotient never
+  // gives one
+  task automatic case_reciprocal();
+    rv_seen.delete();
+    check(!rv_ok, "rv_ok low before the first reciprocal");
+    step(MAX_WAIT);
+    check(rv_seen.size() == 1 && rv_seen[0].value == ref_div(RCP_DIVIDEND, longint'(RST_VREF)),
+          $sformatf("reciprocal of VREF %0d after reset, %0d seen", RST_VREF, rv_seen.size()));
+    check(rv_ok, "rv_ok high after the reciprocal");
+
+    cfg.vref = 16'd12000;
+    #0.1;
+    check(!rv_ok, "rv_ok falls with a new VREF");
+    rv_seen.delete();
+    step(MAX_WAIT);
+    check(rv_seen.size() == 1 && rv_seen[0].value == ref_div(RCP_DIVIDEND, 64'd12000) && rv_ok,
+          "reciprocal of a new VREF");
+
+    cfg.vref = 16'd1638;
+    rv_seen.delete();
+    step(4 * MAX_WAIT);
+    check(rv_seen.size() == 0 && !rv_ok, "a VREF below 1639 gives no reciprocal");
+    check(ref_div(RCP_DIVIDEND, 64'd1639) >= 0, "VREF 1639 fits the quotient");
+
+    cfg.vref = RST_VREF;
+    rv_seen.delete();
+    step(2 * MAX_WAIT);
+    check(rv_seen.size() == 1 && rv_ok, "reciprocal back at the reset VREF");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -544,6 +585,7 @@ module tb_div_arb;
     rst_n = 1'b1;
     step();
 
+    case_reciprocal();
     case_reset_and_uv();
     case_first_ff();
     case_replace_and_priority();

@@ -48,6 +48,9 @@ module tb_protect;
   loop_state_e            loop_state;
   logic         [NPH-1:0] period_start;
   logic         [NPH-1:0] truncated;
+  logic         [NPH-1:0] switching;
+  logic                   accept;
+  logic                   trunc_flag;
   logic         [NPH-1:0] evt_wake_timeout;
   logic         [NPH-1:0] evt_ready_stuck;
   logic         [NPH-1:0] evt_ready_lost;
@@ -80,6 +83,9 @@ module tb_protect;
       .i_loop_state      (loop_state),
       .i_period_start    (period_start),
       .i_truncated       (truncated),
+      .i_switching       (switching),
+      .i_accept          (accept),
+      .o_trunc_flag      (trunc_flag),
       .i_evt_wake_timeout(evt_wake_timeout),
       .i_evt_ready_stuck (evt_ready_stuck),
       .i_evt_ready_lost  (evt_ready_lost),
@@ -107,30 +113,37 @@ module tb_protect;
   // are seen in the next cycle. A level cause (stage fault, Vin undervoltage,
   // no phase, a voltage run that has reached its count) latches at every edge
   // at which it holds. Drive permissions follow the inputs of their own cycle.
-  longint           cycle;
-  int               passed;
-  int               failed;
+  longint                cycle;
+  int                    passed;
+  int                    failed;
 
-  bit     [NPH-1:0] m_oc;
-  int               m_run           [NPH];
-  bit     [NPH-1:0] m_seen;
-  bit     [    4:0] m_phase         [NPH];
-  int               m_ov_run;
-  int               m_uv_run;
-  bit               m_above;
-  bit               m_vin_uv;
-  bit     [    3:0] m_rail;
-  bit               m_trip;
+  bit          [NPH-1:0] m_oc;
+  int                    m_run             [NPH];
+  bit          [NPH-1:0] m_seen;
+  bit          [    4:0] m_phase           [NPH];
+  int                    m_ov_run;
+  int                    m_uv_run;
+  bit                    m_above;
+  bit                    m_vin_uv;
+  bit          [    3:0] m_rail;
+  bit                    m_trip;
+  bit          [NPH-1:0] m_trunc_run;
+  bit                    m_trunc_flag;
+  loop_state_e           m_loop_prev;
+  int                    m_raw_last;
+  int                    m_prebias;
+  int                    seen_trunc_flag;
+  int                    seen_prebias_hold;
 
-  int               oc_latency_max;
-  int               seen_oc_latch;
-  int               seen_ov_latch;
-  int               seen_uv_latch;
-  int               seen_vin_latch;
-  int               seen_none_latch;
-  int               seen_force_low;
-  int               seen_set_wins;
-  int               choice;
+  int                    oc_latency_max;
+  int                    seen_oc_latch;
+  int                    seen_ov_latch;
+  int                    seen_uv_latch;
+  int                    seen_vin_latch;
+  int                    seen_none_latch;
+  int                    seen_force_low;
+  int                    seen_set_wins;
+  int                    choice;
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -142,14 +155,19 @@ module tb_protect;
   endfunction
 
   function automatic void model_reset();
-    m_oc     = '0;
-    m_seen   = '0;
-    m_ov_run = 0;
-    m_uv_run = 0;
-    m_above  = 1'b0;
-    m_vin_uv = 1'b1;
-    m_rail   = '0;
-    m_trip   = 1'b0;
+    m_oc         = '0;
+    m_seen       = '0;
+    m_ov_run     = 0;
+    m_uv_run     = 0;
+    m_above      = 1'b0;
+    m_vin_uv     = 1'b1;
+    m_rail       = '0;
+    m_trip       = 1'b0;
+    m_trunc_run  = '0;
+    m_trunc_flag = 1'b0;
+    m_loop_prev  = LOOP_OFF;
+    m_raw_last   = 0;
+    m_prebias    = 0;
     for (int p = 0; p < NPH; p++) begin
       m_run[p]   = 0;
       m_phase[p] = '0;
@@ -194,6 +212,8 @@ module tb_protect;
     check(rail_run == m_rail_run(), $sformatf("rail run %b, expected %b", rail_run, m_rail_run()));
     check(drive_ok == exp_drive, $sformatf("drive ok %b, expected %b", drive_ok, exp_drive));
     check(force_low == exp_force, $sformatf("force low %b, expected %b", force_low, exp_force));
+    check(trunc_flag == m_trunc_flag, $sformatf(
+          "truncation flag %b, expected %b", trunc_flag, m_trunc_flag));
     if (force_low != '0) seen_force_low++;
   endfunction
 
@@ -205,6 +225,9 @@ module tb_protect;
     bit [    4:0] phase_set;
     bit           err_above;
     bit           err_below;
+    bit           enter_open;
+    int           prebias;
+    int           ov_limit;
 
     if (!rst_n) begin
       model_reset();
@@ -212,6 +235,15 @@ module tb_protect;
     end
 
     old_usable = m_usable();
+
+    // Truncation runs and the flag of an accepted sample, from the state before this edge
+    if (accept) m_trunc_flag = (m_trunc_run != '0) || (truncated != '0);
+    for (int p = 0; p < NPH; p++) begin
+      if (!switching[p]) m_trunc_run[p] = 1'b0;
+      else if (truncated[p]) m_trunc_run[p] = 1'b1;
+      else if (period_start[p] && !m_seen[p]) m_trunc_run[p] = 1'b0;
+    end
+    if (accept && m_trunc_flag) seen_trunc_flag++;
 
     // Overcurrent and consecutive truncated periods
     for (int p = 0; p < NPH; p++) begin
@@ -241,12 +273,23 @@ module tb_protect;
     end
 
     // Error sample runs
+    // Soft start measures OV from the level seen as the open ramp begins
+    enter_open = loop_state == LOOP_SS && m_loop_prev != LOOP_SS;
+    prebias = enter_open ? (err_valid ? int'(err_raw) : m_raw_last) + 20 : m_prebias;
+    ov_limit = int'(cfg.ov_th);
+    if (loop_state inside {LOOP_SS, LOOP_SS_CLOSED} && prebias > ov_limit) ov_limit = prebias;
+    m_prebias   = prebias;
+    m_loop_prev = loop_state;
+
     if (err_valid) begin
-      err_above = $signed(err_raw) > $signed(cfg.ov_th);
+      m_raw_last = int'(err_raw);
+      err_above  = int'(err_raw) > ov_limit;
+      if (err_above && ov_limit > int'(cfg.ov_th)) seen_prebias_hold++;
+      if (loop_state inside {LOOP_OFF, LOOP_WAIT}) err_above = 1'b0;
       err_below = $signed(err_raw) < $signed(cfg.uv_th);
       m_ov_run  = err_above ? ((m_ov_run < 255) ? m_ov_run + 1 : 255) : 0;
       m_uv_run  = err_below ? ((m_uv_run < 255) ? m_uv_run + 1 : 255) : 0;
-      m_above   = err_above;
+      m_above   = $signed(err_raw) > $signed(cfg.ov_th);
     end
     if (loop_state != LOOP_CLOSED) m_uv_run = 0;
 
@@ -286,6 +329,7 @@ module tb_protect;
     vinf_valid       = 1'b0;
     period_start     = '0;
     truncated        = '0;
+    accept           = 1'b0;
     evt_wake_timeout = '0;
     evt_ready_stuck  = '0;
     evt_ready_lost   = '0;
@@ -500,6 +544,37 @@ module tb_protect;
     set_rail_en(1'b0);
     rail_up();
 
+    // OV runs restart in OFF and WAIT, where the converter does not switch
+    loop_state = LOOP_WAIT;
+    repeat (6) begin
+      error_sample(300);
+      tick();
+    end
+    check(!rail_cause[R_OV], "OV latched in WAIT");
+
+    // In soft start the threshold is 20 above the level seen at its start
+    loop_state = LOOP_SS;
+    error_sample(250);
+    tick();
+    loop_state = LOOP_SS_CLOSED;
+    repeat (5) begin
+      error_sample(270);
+      tick();
+    end
+    check(!rail_cause[R_OV], "OV latched at the pre-bias level plus 20");
+    repeat (4) begin
+      error_sample(271);
+      tick();
+    end
+    check(rail_cause[R_OV], "OV not latched above the pre-bias level plus 20");
+    // A sample in OFF ends the run, so the rail can start again
+    set_rail_en(1'b0);
+    loop_state = LOOP_OFF;
+    error_sample(300);
+    tick();
+    rail_up();
+    loop_state = LOOP_CLOSED;
+
     // OV_COUNT = 4: three samples above, one at the threshold, four above
     for (int n = 0; n < 3; n++) begin
       error_sample(201);
@@ -660,8 +735,24 @@ module tb_protect;
       evt_wake_timeout[p] = $urandom_range(0, 2999) == 0;
       evt_ready_stuck[p]  = $urandom_range(0, 2999) == 0;
     end
-    if ($urandom_range(0, 199) == 0) loop_state = loop_state_e'($urandom_range(0, 3));
-    if ($urandom_range(0, 9) == 0) loop_state = LOOP_CLOSED;
+    if ($urandom_range(0, 199) == 0) begin
+      case ($urandom_range(
+          0, 4
+      ))
+        0: loop_state = LOOP_OFF;
+        1: loop_state = LOOP_WAIT;
+        2: loop_state = LOOP_SS;
+        3: loop_state = LOOP_SS_CLOSED;
+        default: loop_state = LOOP_CLOSED;
+      endcase
+    end
+    if ($urandom_range(0, 19) == 0) loop_state = LOOP_CLOSED;
+
+    // Switching set and the compensator's accepted samples
+    for (int p = 0; p < NPH; p++) begin
+      if ($urandom_range(0, 299) == 0) switching[p] = !switching[p];
+    end
+    accept = $urandom_range(0, 23) == 0;
 
     // Software: clears, rail enable, and the trip clearing RAIL_EN
     if ($urandom_range(0, 79) == 0) rail_cause_clr = 4'($urandom());
@@ -715,23 +806,27 @@ module tb_protect;
     seen_set_wins   = 0;
 
     default_config();
-    imon_valid       = '0;
-    imon_data        = '0;
-    err_valid        = 1'b0;
-    err_raw          = '0;
-    vinf_valid       = 1'b0;
-    vinf             = '0;
-    ready_sync       = '0;
-    fault_sync       = '0;
-    phase_en         = '0;
-    loop_state       = LOOP_OFF;
-    period_start     = '0;
-    truncated        = '0;
-    evt_wake_timeout = '0;
-    evt_ready_stuck  = '0;
-    evt_ready_lost   = '0;
-    rail_cause_clr   = '0;
-    phase_cause_clr  = '0;
+    imon_valid        = '0;
+    imon_data         = '0;
+    err_valid         = 1'b0;
+    err_raw           = '0;
+    vinf_valid        = 1'b0;
+    vinf              = '0;
+    ready_sync        = '0;
+    fault_sync        = '0;
+    phase_en          = '0;
+    loop_state        = LOOP_OFF;
+    period_start      = '0;
+    truncated         = '0;
+    switching         = '1;
+    accept            = 1'b0;
+    seen_trunc_flag   = 0;
+    seen_prebias_hold = 0;
+    evt_wake_timeout  = '0;
+    evt_ready_stuck   = '0;
+    evt_ready_lost    = '0;
+    rail_cause_clr    = '0;
+    phase_cause_clr   = '0;
     model_reset();
 
     @(negedge clk);
@@ -753,6 +848,8 @@ module tb_protect;
           "voltage or OC causes never latched");
     check(seen_vin_latch > 0 && seen_none_latch > 0, "Vin or no-phase causes never latched");
     check(seen_force_low > 0 && seen_set_wins > 0, "force low or set-wins never seen");
+    check(seen_trunc_flag > 0 && seen_prebias_hold > 0,
+          "truncation flag or the soft-start OV threshold never seen");
 
     $display("worst overcurrent latency %0d, latches OC %0d OV %0d UV %0d VIN %0d NONE %0d",
              oc_latency_max, seen_oc_latch, seen_ov_latch, seen_uv_latch, seen_vin_latch,
