@@ -119,6 +119,7 @@ module mrm_comp_law
   logic                      u_max_r;
   logic                      onepu_low_r;
   ufix_t                     u_fin_r;
+  logic                      release_r;
   integ_t                    integ_rel_r;
 
   comp_sum_t                 p_sum;
@@ -165,6 +166,7 @@ module mrm_comp_law
       u_max_r      <= 1'b0;
       onepu_low_r  <= 1'b0;
       u_fin_r      <= '0;
+      release_r    <= 1'b0;
       integ_rel_r  <= '0;
     end else begin
       case (i_step)
@@ -192,7 +194,8 @@ module mrm_comp_law
           onepu_low_r <= (onepu <= 0);
         end
         comp_step_t'(COMP_STEP_FF): begin
-          u_fin_r <= (release_now && (um_r > u_new_r)) ? um_r : u_new_r;
+          u_fin_r   <= (release_now && (um_r > u_new_r)) ? um_r : u_new_r;
+          release_r <= release_now && (um_r > u_new_r);
         end
         comp_step_t'(COMP_STEP_REL): begin
           integ_rel_r <= sat_i((acc_t'(u_fin_r) <<< UI_SHIFT) - (acc_t'(p_new_r) <<< PI_SHIFT));
@@ -292,7 +295,7 @@ module mrm_comp_law
           comp_step_t'(COMP_STEP_DUTY): begin
             clamp_hi_r <= i_draw_hi || u_max_r;
             clamp_lo_r <= i_draw_lo || onepu_low_r;
-            integ_r    <= release_now ? integ_rel_r : integ_new_r;
+            integ_r    <= release_r ? integ_rel_r : integ_new_r;
             p1_r       <= p_new_r;
             p2_r       <= p1_r;
             e1_r       <= i_e;

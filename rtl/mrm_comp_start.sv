@@ -152,16 +152,17 @@ module mrm_comp_start
   logic stop_seen_r;
   logic stopped;
 
-  // A stop up to the cycle that registers the duty cancels the update
+  // OFF in any cycle after the accept cycle, up to the one that registers
+  // the duty, cancels the update
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stop_seen_r <= 1'b0;
     end else begin
-      stop_seen_r <= (stop_seen_r && !i_accept) || !i_rail_run;
+      stop_seen_r <= !i_accept && stopped;
     end
   end
 
-  assign stopped   = stop_seen_r || !i_rail_run;
+  assign stopped   = stop_seen_r || (state_r == LOOP_OFF);
   assign o_stopped = stopped;
 
   // ---------------------------------------------------------------------------

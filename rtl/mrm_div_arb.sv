@@ -65,7 +65,8 @@ module mrm_div_arb
   logic               issue_ff;
   logic               issue_share;
   logic               issue_rv;
-  logic               rv_ok;
+  logic               rv_match;
+  logic               rv_ok_r;
   logic               rv_request;
   logic               rv_finish;
 
@@ -76,9 +77,10 @@ module mrm_div_arb
   assign issue_rv    = rv_pend_r && !rv_sent_r && !share_pend_r && !ff_ready && !div_busy;
 
   // A reciprocal is asked for whenever none is valid for the present VREF, and
-  // stays pending until its result is accepted or discarded
-  assign rv_ok       = rv_have_r && (rv_have_vref_r == i_cfg.vref);
-  assign rv_request  = !rv_pend_r && !rv_ok;
+  // stays pending until its result is accepted or discarded. The valid flag
+  // follows one cycle later, together with the first use of a new RV.
+  assign rv_match    = rv_have_r && (rv_have_vref_r == i_cfg.vref);
+  assign rv_request  = !rv_pend_r && !rv_match;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -179,10 +181,12 @@ module mrm_div_arb
   logic accept_ff;
   logic accept_share;
   logic accept_rv;
+  logic run_ff;
 
   // The done cycle counts as part of the division for the Vin check
   assign result_ok    = div_done && !div_zero && !div_overflow;
-  assign accept_ff    = result_ok && (run_r == RUN_FF) && !uv_seen_r && !i_vin_uv;
+  assign run_ff       = (run_r == RUN_FF);
+  assign accept_ff    = result_ok && run_ff && !uv_seen_r && !i_vin_uv;
   assign accept_share = result_ok && (run_r == RUN_SHARE);
   assign accept_rv    = result_ok && (run_r == RUN_RV);
   assign rv_finish    = div_done && (run_r == RUN_RV);
@@ -228,10 +232,12 @@ module mrm_div_arb
       rv_r           <= '0;
       rv_have_r      <= 1'b0;
       rv_have_vref_r <= '0;
+      rv_ok_r        <= 1'b0;
     end else begin
       ff_valid_r    <= accept_ff;
       share_valid_r <= accept_share;
       rv_valid_r    <= accept_rv;
+      rv_ok_r       <= rv_match;
       if (accept_rv) begin
         rv_r           <= rv_t'(div_quot_rnd);
         rv_have_r      <= 1'b1;
@@ -258,7 +264,7 @@ module mrm_div_arb
   assign o_share       = share_r;
   assign o_rv_valid    = rv_valid_r;
   assign o_rv          = rv_r;
-  assign o_rv_ok       = rv_ok;
+  assign o_rv_ok       = rv_ok_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -277,8 +283,7 @@ module mrm_div_arb
   a_rv_one_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rv_request |-> !rv_sent_r);
   a_rv_ok_vref :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rv_ok |-> rv_have_r && (rv_have_vref_r == i_cfg.vref));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rv_ok |-> $past(rv_match));
   a_ff_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_share |-> !ff_pend_r || i_vin_uv);
   a_no_ff_in_uv :

@@ -189,7 +189,7 @@ module mrm_cover
   c_ff_stale : cover property (@(posedge i_clk) disable iff (!rst_n) $rose(ff_stale));
   c_share_update : cover property (@(posedge i_clk) disable iff (!rst_n) share_valid);
   c_vin_uv_mid_divide : cover property (@(posedge i_clk) disable iff (!rst_n)
-      $rose(vin_uv) && u_div.run_ff_r && u_div.div_busy);
+      $rose(vin_uv) && u_div.run_ff && u_div.div_busy);
 
   // ---------------------------------------------------------------------------
   // Phase manager

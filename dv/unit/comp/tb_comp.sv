@@ -115,11 +115,19 @@ module tb_comp;
     bit     fast_rise;
     bit     droop_checked;
     bit     disturbed;
+    longint stop_cycle;
+    bit     twin;
+    real    twin_u;
+    real    twin_d;
   } update_t;
 
   update_t       duty_queue      [$];
   update_t       e_queue         [$];
   update_t       settle_queue    [$];
+  update_t       duty_hold;
+  longint        duty_hold_value;
+  longint        duty_hold_cycle;
+  bit            duty_hold_valid;
 
   longint        cycle;
   longint        passed;
@@ -141,7 +149,9 @@ module tb_comp;
   bit            outstanding;
   bit            twin_phase;
   real           twin_max;
+  real           twin_u_max;
   longint        twin_umax;
+  longint        twin_frozen;
   bit            trace;
   longint        seen_reinit;
   longint        seen_fast;
@@ -152,13 +162,22 @@ module tb_comp;
   longint        seen_handover;
   longint        seen_release;
   longint        seen_trunc;
-  bit            trunc_pick;
+  longint        seen_rv_lost;
+  longint        accepts_seen;
   bit            trunc_hold;
   int            trunc_percent;
+  logic  [145:0] cfg_sent;
+  bit            rv_ok_next;
+  bit            rv_ok_due;
   bit      [2:0] request_mask;
   longint        twin_over;
-  longint        twin_u_over;
   longint        twin_count;
+
+  // accept strobes of the unit, counted against the model at the end
+  always @(posedge clk) begin
+    if (!rst_n) accepts_seen <= 0;
+    else if (accept) accepts_seen <= accepts_seen + 1;
+  end
 
   function automatic void check(string what, longint seen, longint expected);
     if (seen == expected) begin
@@ -187,25 +206,49 @@ module tb_comp;
     return $urandom_range(99) < percent;
   endfunction
 
-  function automatic bit closed_state(longint state);
-    return state == LOOP_SS_CLOSED || state == LOOP_CLOSED;
-  endfunction
-
   task automatic idle_inputs();
     err_valid   = 1'b0;
     itot_valid  = 1'b0;
     ff_valid    = 1'b0;
     rv_valid    = 1'b0;
     trunc_flag  = trunc_hold;
+    if (rv_ok_due) rv_ok = rv_ok_next;
+    rv_ok_due = 1'b0;
     bank_change = 1'b0;
     coef_commit = 1'b0;
     drop_clr    = 1'b0;
   endtask
 
+  function automatic logic [145:0] cfg_word();
+    return {
+      cfg.duty_min,
+      cfg.duty_max,
+      cfg.ss_step,
+      cfg.vref,
+      cfg.fp_entry,
+      cfg.fp_exit,
+      cfg.fp_slope,
+      cfg.fp_max_on,
+      cfg.fp_holdoff,
+      cfg.slope_en,
+      cfg.skip_en
+    };
+  endfunction
+
   task automatic send_cfg();
     mrm_ref_comp_cfg(int'(cfg.duty_min), int'(cfg.duty_max), int'(cfg.ss_step), int'(cfg.vref),
                      int'(cfg.skip_en), int'(cfg.fp_entry), int'(cfg.fp_exit), int'(cfg.fp_slope),
                      int'(cfg.slope_en), int'(cfg.fp_max_on), int'(cfg.fp_holdoff));
+    cfg_sent = cfg_word();
+  endtask
+
+  // Reciprocal of the present VREF, as the divider client gives it, with its
+  // valid flag from the next cycle
+  task automatic send_rv(bit ok);
+    rv_valid   = 1'b1;
+    rv         = rv_t'(mrm_ref_rcp(int'(cfg.vref)));
+    rv_ok_next = ok;
+    rv_ok_due  = 1'b1;
   endtask
 
   task automatic random_cfg();
@@ -221,14 +264,8 @@ module tb_comp;
     cfg.rll        = 16'(range(0, 3000));
     cfg.ll_en      = chance(60);
     cfg.skip_en    = chance(40);
-    cfg.vref       = chance(10) ? 16'(range(0, 1700)) : 16'(range(1700, 12800));
-  endtask
-
-  // Reciprocal of the present VREF, as the divider client gives it
-  task automatic send_rv(bit ok);
-    rv_valid = 1'b1;
-    rv       = rv_t'(mrm_ref_rcp(int'(cfg.vref)));
-    rv_ok    = ok;
+    cfg.vref       = chance(5) ? 16'(range(0, 1700)) : 16'(range(1700, 12800));
+    trunc_percent  = chance(30) ? 0 : range(5, 60);
   endtask
 
   // Designed banks for every phase count, or small random banks
@@ -271,18 +308,24 @@ module tb_comp;
     int      state_prev;
     longint  fast_before;
     longint  pending_before;
+    bit      trunc;
+
+    // the duty of an update shows its state before any request of the cycle
+    if (duty_valid) mrm_ref_comp_duty(cycle);
+    mrm_ref_comp_rv(cycle, int'(rv_valid), int'(rv), int'(rv_ok));
+    if (cfg_word() != cfg_sent) send_cfg();
 
     state_prev     = int'(mrm_ref_comp_get("state"));
     fast_before    = mrm_ref_comp_get("fast");
     pending_before = mrm_ref_comp_get("pending");
-    mrm_ref_comp_rv(cycle, int'(rv_valid), int'(rv), int'(rv_ok));
     if (err_valid) begin
       last_sample = cycle;
-      trunc_pick = chance(trunc_percent);
+      trunc = chance(trunc_percent);
       accepted = mrm_ref_comp_sample(cycle, int'(err_raw), int'(err_filt), int'(phases_ready),
-                                     int'(trunc_pick));
+                                     int'(trunc));
       if (accepted != 0) begin
-        trunc_hold      = trunc_pick;
+        // protection registers T in the accept cycle and shows it from the next
+        trunc_hold      = trunc;
         u.cycle         = cycle;
         u.duty          = mrm_ref_comp_get("duty");
         u.e             = mrm_ref_comp_get("e");
@@ -297,32 +340,27 @@ module tb_comp;
         u.fast_rise     = u.fast != 0 && fast_before == 0;
         u.droop_checked = cycle - last_itot > 4;
         u.disturbed     = 1'b0;
+        u.stop_cycle    = -1;
+        u.twin          = 1'b0;
+        if (twin_phase) twin_update(u);
         duty_queue.push_back(u);
         e_queue.push_back(u);
         settle_queue.push_back(u);
         last_accept = cycle;
         if (pending_before != 0 && u.pending == 0) pending_clear = cycle + SETTLE;
         seen_reinit += mrm_ref_comp_get("reinit");
-        seen_fast += longint'(u.fast_rise);
-        seen_close += longint'(u.state_before == LOOP_SS_CLOSED && u.state_after == LOOP_CLOSED);
         seen_handover += mrm_ref_comp_get("handover");
         seen_release += mrm_ref_comp_get("release");
-        seen_trunc += longint'(trunc_pick && u.state_before inside {LOOP_SS_CLOSED, LOOP_CLOSED});
+        seen_fast += longint'(u.fast_rise);
+        seen_close += longint'(u.state_before == LOOP_SS_CLOSED && u.state_after == LOOP_CLOSED);
+        seen_trunc += longint'(trunc && u.state_before inside {LOOP_SS_CLOSED, LOOP_CLOSED});
         seen_sat += longint'(u.u == 8388607 || u.u == -8388608);
         seen_state[u.state_before]++;
         state_before = state_prev;
         outstanding  = 1'b1;
-        if (twin_phase) twin_compare(u);
       end
     end
-    if (duty_valid) mrm_ref_comp_duty(cycle);
     mrm_ref_comp_rail(cycle, int'(rail_run));
-    // an update that a rail stop cancels gives the model's duty of zero
-    if (mrm_ref_comp_get("aborted") != 0) begin
-      foreach (duty_queue[n]) begin
-        if (duty_queue[n].cycle == last_accept) duty_queue[n].duty = mrm_ref_comp_get("duty");
-      end
-    end
     mrm_ref_comp_ff(cycle, int'(ff_valid), int'(ff), int'(ff_stale));
     if (itot_valid) begin
       mrm_ref_comp_itot(cycle, int'(itot), int'(cfg.rll), int'(cfg.ll_en));
@@ -346,6 +384,8 @@ module tb_comp;
       last_rail_stop = cycle;
       state_before   = LOOP_OFF;
       foreach (settle_queue[n]) settle_queue[n].disturbed = 1'b1;
+      foreach (duty_queue[n]) if (duty_queue[n].stop_cycle < 0) duty_queue[n].stop_cycle = cycle;
+      if (duty_hold_valid && duty_hold.stop_cycle < 0) duty_hold.stop_cycle = cycle;
       if (outstanding && cycle - last_accept <= DUTY_LATENCY) seen_stop++;
     end
 
@@ -356,9 +396,26 @@ module tb_comp;
   // ---------------------------------------------------------------------------
   // Output checks for this cycle
   // ---------------------------------------------------------------------------
+  // A rail stop from the accept cycle to two cycles before the duty puts the
+  // loop OFF inside the update, which then gives D = 0
+  task automatic check_duty(update_t u, longint value, longint at);
+    if (u.stop_cycle >= u.cycle && u.stop_cycle <= at - 2) begin
+      check("duty after a rail stop", value, 0);
+    end else begin
+      check("duty", value, u.duty);
+    end
+    if (u.twin) twin_duty_error(u, value);
+  endtask
+
   task automatic check_outputs();
     longint model_state;
     bit     drop_ok;
+
+    // duty of the previous cycle, now that a rail stop in that cycle is known
+    if (duty_hold_valid) begin
+      check_duty(duty_hold, duty_hold_value, duty_hold_cycle);
+      duty_hold_valid = 1'b0;
+    end
 
     // duty and its latency
     while (duty_queue.size() > 0 && cycle - duty_queue[0].cycle > DUTY_LATENCY) begin
@@ -370,9 +427,12 @@ module tb_comp;
         check("duty_valid without an accepted sample", 1, 0);
       end else begin
         update_t u = duty_queue.pop_front();
-        check("duty", longint'(duty), u.duty);
         check_true("duty latency", cycle - u.cycle <= DUTY_LATENCY);
-        outstanding = 1'b0;
+        duty_hold       = u;
+        duty_hold_value = longint'(duty);
+        duty_hold_cycle = cycle;
+        duty_hold_valid = 1'b1;
+        outstanding     = 1'b0;
       end
     end
 
@@ -401,12 +461,13 @@ module tb_comp;
       update_t u = settle_queue.pop_front();
       if (trace) begin
         $display("trace %0d: state %0d->%0d e %0d u %0d/%0d i %0d/%0d fast %0d/%0d skip %0d/%0d%s",
-                 u.cycle, u.state_before, u.state_after, u.e, u.u, u_value, u.i_law, integ, u.fast,
-                 fast, u.ss_skip, ss_skip, u.disturbed ? " disturbed" : "");
+                 u.cycle, u.state_before, u.state_after, u.e, u.u, u_value, u.i_law, integ,
+                 u.fast, fast, u.ss_skip, ss_skip, u.disturbed ? " disturbed" : "");
       end
       if (!u.disturbed) begin
         check("u", longint'(u_value), u.u);
         check("integrator", longint'(integ), u.i_law);
+        if (u.twin) twin_u_error(u, u_value);
         check("fast", longint'(fast), u.fast);
         check("ss_skip", longint'(ss_skip), u.ss_skip);
         if (u.droop_checked && cycle - last_itot > SETTLE + 4) begin
@@ -436,32 +497,48 @@ module tb_comp;
   // ---------------------------------------------------------------------------
   // Real-valued twin over the unsaturated run
   // ---------------------------------------------------------------------------
-  // The compensator output is the duty command, so the twin's u is carried
-  // through D = FF x (1 + u) and compared in duty LSB. The drift of u itself is
-  // reported, in u LSB, for information.
+  // The twin runs on the model's e at each closed update and is compared with
+  // the unit's own u and duty once they come out.
   localparam longint TWIN_FF = longint'(1) << 20;
 
-  real twin_u;
-  real twin_u_drift;
+  task automatic twin_reload();
+    mrm_twin_load(int'(mrm_ref_comp_get("ki")), int'(mrm_ref_comp_get("b0")),
+                  int'(mrm_ref_comp_get("b1")), int'(mrm_ref_comp_get("b2")),
+                  int'(mrm_ref_comp_get("a1")), int'(mrm_ref_comp_get("a2")));
+    mrm_twin_state(mrm_ref_comp_get("state_i"), mrm_ref_comp_get("state_p1"),
+                   mrm_ref_comp_get("state_p2"), mrm_ref_comp_get("state_e1"),
+                   mrm_ref_comp_get("state_e2"));
+  endtask
 
-  task automatic twin_compare(update_t u);
-    real error;
-    real twin_duty;
-    twin_u = mrm_twin_update(real'(u.e));
-    if (u.state_before == LOOP_CLOSED) begin
-      twin_duty = mrm_twin_duty(twin_u, int'(TWIN_FF));
-      error = real'(u.duty) - twin_duty;
-      if (error < 0) error = -error;
-      if (error > twin_max) twin_max = error;
-      if (error > TWIN_TOL) twin_over++;
-      error = real'(u.u) - twin_u;
-      if (error < 0) error = -error;
-      if (error > twin_u_drift) twin_u_drift = error;
-      if (error > TWIN_TOL) twin_u_over++;
-      if (u.u > twin_umax) twin_umax = u.u;
-      if (-u.u > twin_umax) twin_umax = -u.u;
-      twin_count++;
-    end
+  task automatic twin_update(ref update_t u);
+    real twin_u;
+    if (u.state_before != LOOP_CLOSED) return;
+    twin_u   = mrm_twin_update(real'(u.e));
+    u.twin   = 1'b1;
+    u.twin_u = twin_u;
+    u.twin_d = mrm_twin_duty(twin_u, int'(TWIN_FF));
+    if (mrm_ref_comp_get("high") != 0 || mrm_ref_comp_get("low") != 0 ||
+        mrm_ref_comp_get("fast") != 0 || mrm_ref_comp_get("trunc") != 0 ||
+        mrm_ref_comp_get("p") == 64'sd2147483647 || mrm_ref_comp_get("p") == -64'sd2147483648)
+      twin_frozen++;
+    if (u.u > twin_umax) twin_umax = u.u;
+    if (-u.u > twin_umax) twin_umax = -u.u;
+    twin_count++;
+    if (mrm_ref_comp_get("reinit") != 0 || mrm_ref_comp_get("release") != 0) twin_reload();
+  endtask
+
+  task automatic twin_duty_error(update_t u, longint value);
+    real error = real'(value) - u.twin_d;
+    if (error < 0) error = -error;
+    if (error > twin_max) twin_max = error;
+    if (error > TWIN_TOL) twin_over++;
+  endtask
+
+  task automatic twin_u_error(update_t u, ufix_t value);
+    real error = real'(longint'(value)) - u.twin_u;
+    if (error < 0) error = -error;
+    if (error > twin_u_max) twin_u_max = error;
+    if (error > TWIN_TOL) twin_over++;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -514,13 +591,9 @@ module tb_comp;
     if (cycle >= next_sample) begin
       err_valid = 1'b1;
       err_raw   = verr_t'(range(-40, 40));
-      // outside the window ADC's range the open ramp goes on
-      if (chance(model_state inside {LOOP_WAIT, LOOP_SS} ? 70 : 15)) begin
-        err_raw = chance(50) ? verr_t'(-512) : verr_t'(511);
-      end else if (chance(10)) begin
-        err_raw = verr_t'(range(-512, 511));
-      end
-      err_filt = chance(50) ? verrf_t'(signed'(err_raw) * 64) : verrf_t'(range(-5000, 5000));
+      if (chance(15)) err_raw = chance(50) ? -10'sd512 : 10'sd511;
+      if (chance(5)) err_raw = verr_t'(range(-512, 511));
+      err_filt  = chance(50) ? verrf_t'(signed'(err_raw) * 64) : verrf_t'(range(-5000, 5000));
       if (chance(3)) err_filt = verrf_t'(range(-32768, 32767));
       if (model_state == LOOP_CLOSED && cycle - last_itot > 4 && chance(15)) boundary_sample();
       next_sample = cycle + sample_gap(allow_close);
@@ -543,21 +616,23 @@ module tb_comp;
 
     if (chance(2) && !near_sample) phases_ready = chance(80);
 
-    // a reciprocal for the present VREF, and rv_ok that may fall away from samples
-    if (chance(1)) begin
-      send_rv(chance(95));
-    end else if (rv_ok && !near_sample && $urandom_range(2999) == 0) begin
+    // Reciprocal results and its valid flag change away from samples
+    if (!near_sample && chance(1)) begin
+      send_rv(chance(85));
+    end else if (rv_ok && !near_sample && $urandom_range(1999) == 0) begin
       rv_ok = 1'b0;
+      seen_rv_lost++;
     end
 
-    // Requests avoid only the update that closes the loop, whose switch time is free
-    if (allow_requests && ((closed_state(
-            model_state
-        ) && !(outstanding && !closed_state(
-            state_before
-        ) && cycle - last_accept <= SETTLE)) || (!closed_state(
-            model_state
-        ) && !err_valid && cycle - last_accept > SETTLE))) begin
+    // Limits and diode emulation written in the accept cycle or just after it
+    if (allow_close && (err_valid || cycle - last_sample <= 3) && chance(3)) begin
+      cfg.duty_min = chance(60) ? 16'd0 : 16'(range(0, 3000));
+      cfg.duty_max = chance(20) ? 16'hFFFF : 16'(range(3000, 20000));
+      cfg.skip_en  = chance(50);
+    end
+
+    // Requests land anywhere, the hand-over and the last closed-ramp update included
+    if (allow_requests) begin
       if (request_mask[0] && chance(1)) begin
         bank_change = 1'b1;
         bank        = bank_t'($urandom_range(3));
@@ -655,20 +730,19 @@ module tb_comp;
         cfg.ss_step     = 16'hFFFF;
         cfg.fp_entry    = 16'hFFFF;
         cfg.slope_en    = 1'b0;
-        cfg.skip_en     = 1'b0;
         cfg.vref        = RST_VREF;
         cfg.coef_shadow = designed[$urandom_range(7)];
+        trunc_percent   = 0;
         send_cfg();
-        trunc_percent = 0;
       end
       if (n == 42) begin
+        send_rv(1'b1);
         coef_commit      = 1'b1;
         coef_commit_bank = bank;
         ff_valid         = 1'b1;
         ff               = ff_t'(TWIN_FF);
         ff_stale         = 1'b0;
         phases_ready     = 1'b1;
-        send_rv(1'b1);
       end
       if (n == 47) rail_run = 1'b1;
       end_cycle();
@@ -689,12 +763,8 @@ module tb_comp;
       end_cycle();
     end
 
-    // the twin starts from the state the release preset left
     mrm_twin_reset();
-    mrm_twin_load(int'(cfg.coef_shadow.ki), int'(cfg.coef_shadow.b0), int'(cfg.coef_shadow.b1),
-                  int'(cfg.coef_shadow.b2), int'(cfg.coef_shadow.a1), int'(cfg.coef_shadow.a2));
-    mrm_twin_state(mrm_ref_comp_get("state_i"), mrm_ref_comp_get("state_p1"), mrm_ref_comp_get(
-                   "state_p2"), mrm_ref_comp_get("state_e1"), mrm_ref_comp_get("state_e2"));
+    twin_reload();
     twin_phase = 1'b1;
     start = mrm_ref_comp_get("updates");
     while (mrm_ref_comp_get(
@@ -713,14 +783,14 @@ module tb_comp;
     end
     twin_phase = 1'b0;
 
-    $display(
-        "twin: %0d closed updates, max |u| %0d, max |D - twin| %0.3f duty LSB, %0d above %0d LSB, max |u - twin| %0.1f u LSB",
-        twin_count, twin_umax, twin_max, twin_over, TWIN_TOL, twin_u_drift);
+    $display("twin: %0d closed updates, max |u| %0d, %0d saturated or frozen", twin_count,
+             twin_umax, twin_frozen);
+    $display("twin: largest |u - u_twin| %0.3f LSB of Q2.22, largest |D - D_twin| %0.3f LSB of Q0.16, %0d above %0d LSB",
+             twin_u_max, twin_max, twin_over, TWIN_TOL);
     check_true("u stays unsaturated over the twin run", twin_umax < (1 << 22));
-    check_true("u within 2 LSB of the twin over the run",
-               twin_count >= updates && twin_u_over == 0);
-    check_true("duty within 2 LSB of the twin over the run",
-               twin_count >= updates && twin_max <= TWIN_TOL);
+    check("updates saturated or frozen in the twin run", twin_frozen, 0);
+    check_true("u and duty within 2 LSB of the twin over the run",
+               twin_count >= updates && twin_u_max <= TWIN_TOL && twin_max <= TWIN_TOL);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -737,15 +807,16 @@ module tb_comp;
     cfg.fp_exit      = RST_FP_EXIT;
     cfg.vref         = RST_VREF;
     rst_n            = 1'b0;
-    rv               = '0;
-    rv_ok            = 1'b0;
-    trunc_hold       = 1'b0;
-    trunc_percent    = 10;
     err_raw          = '0;
     err_filt         = '0;
     itot             = '0;
     ff               = '0;
     ff_stale         = 1'b1;
+    rv               = '0;
+    rv_ok            = 1'b0;
+    rv_ok_due        = 1'b0;
+    trunc_hold       = 1'b0;
+    trunc_percent    = 20;
     rail_run         = 1'b0;
     phases_ready     = 1'b1;
     bank             = '0;
@@ -774,11 +845,13 @@ module tb_comp;
     seen_handover  = 0;
     seen_release   = 0;
     seen_trunc     = 0;
-    twin_u_over    = 0;
+    seen_rv_lost   = 0;
+    duty_hold_valid = 1'b0;
     outstanding    = 1'b0;
     twin_phase     = 1'b0;
     twin_max       = 0.0;
-    twin_u_drift   = 0.0;
+    twin_u_max     = 0.0;
+    twin_frozen    = 0;
     twin_over      = 0;
     twin_count     = 0;
     next_sample    = 40;
@@ -809,7 +882,11 @@ module tb_comp;
     drop_base    = 0;
     drop_history = '{0, 0, 0, 0};
     outstanding  = 1'b0;
+    duty_hold_valid = 1'b0;
     ff_stale     = 1'b1;
+    rv_ok        = 1'b0;
+    rv_ok_due    = 1'b0;
+    trunc_hold   = 1'b0;
     rail_run     = 1'b0;
     bank         = '0;
     @(posedge clk);
@@ -830,14 +907,15 @@ module tb_comp;
     end
     check("updates left without a duty", duty_queue.size(), 0);
 
+    check("accept strobes against the model", accepts_seen, mrm_ref_comp_get("updates"));
     $display("updates %0d (OFF %0d, WAIT %0d, SS_OPEN %0d, SS_CLOSED %0d, CLOSED %0d), drops %0d",
              mrm_ref_comp_get("updates"), seen_state[LOOP_OFF], seen_state[LOOP_WAIT],
              seen_state[LOOP_SS], seen_state[LOOP_SS_CLOSED], seen_state[LOOP_CLOSED],
              mrm_ref_comp_get("drops"));
-    $display("hand-overs %0d, release presets %0d, closed updates with T set %0d", seen_handover,
-             seen_release, seen_trunc);
-    $display("re-initializations %0d, fast entries %0d, loop closings %0d, u saturated %0d",
-             seen_reinit, seen_fast, seen_close, seen_sat);
+    $display("re-initializations %0d, fast entries %0d, u saturated %0d", seen_reinit, seen_fast,
+             seen_sat);
+    $display("hand-overs %0d, loop closings %0d, release presets %0d, closed updates with T %0d, RV losses %0d",
+             seen_handover, seen_close, seen_release, seen_trunc, seen_rv_lost);
     $display("rail stops during an update %0d", seen_stop);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "compensator unit bench failed");

@@ -548,7 +548,10 @@ module tb_div_arb;
 
     cfg.vref = 16'd12000;
     #0.1;
-    check(!rv_ok, "rv_ok falls with a new VREF");
+    check(rv_ok, "rv_ok is a register");
+    step();
+    #0.1;
+    check(!rv_ok, "rv_ok falls in the cycle after a new VREF");
     rv_seen.delete();
     step(MAX_WAIT);
     check(rv_seen.size() == 1 && rv_seen[0].value == ref_div(RCP_DIVIDEND, 64'd12000) && rv_ok,
