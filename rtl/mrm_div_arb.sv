@@ -223,26 +223,14 @@ module mrm_div_arb
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ff_valid_r     <= 1'b0;
-      ff_r           <= '0;
-      ff_stale_r     <= 1'b1;
-      share_valid_r  <= 1'b0;
-      share_r        <= '0;
-      rv_valid_r     <= 1'b0;
-      rv_r           <= '0;
-      rv_have_r      <= 1'b0;
-      rv_have_vref_r <= '0;
-      rv_ok_r        <= 1'b0;
+      ff_valid_r    <= 1'b0;
+      ff_r          <= '0;
+      ff_stale_r    <= 1'b1;
+      share_valid_r <= 1'b0;
+      share_r       <= '0;
     end else begin
       ff_valid_r    <= accept_ff;
       share_valid_r <= accept_share;
-      rv_valid_r    <= accept_rv;
-      rv_ok_r       <= rv_match;
-      if (accept_rv) begin
-        rv_r           <= rv_t'(div_quot_rnd);
-        rv_have_r      <= 1'b1;
-        rv_have_vref_r <= rv_vref_r;
-      end
       if (accept_ff) begin
         ff_r <= ff_t'(div_quot_rnd);
       end
@@ -253,6 +241,25 @@ module mrm_div_arb
         ff_stale_r <= 1'b1;
       end else if (accept_ff) begin
         ff_stale_r <= 1'b0;
+      end
+    end
+  end
+
+  // Reciprocal and the VREF it was computed from
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rv_valid_r     <= 1'b0;
+      rv_r           <= '0;
+      rv_have_r      <= 1'b0;
+      rv_have_vref_r <= '0;
+      rv_ok_r        <= 1'b0;
+    end else begin
+      rv_valid_r <= accept_rv;
+      rv_ok_r    <= rv_match;
+      if (accept_rv) begin
+        rv_r           <= rv_t'(div_quot_rnd);
+        rv_have_r      <= 1'b1;
+        rv_have_vref_r <= rv_vref_r;
       end
     end
   end
