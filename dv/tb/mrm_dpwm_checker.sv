@@ -242,7 +242,7 @@ module mrm_dpwm_checker
   bit     skipped_r    [ NPH];
 
   function automatic bit skip_mode_now();
-    return i_cfg.skip_en || i_loop_state == LOOP_SS;
+    return i_cfg.skip_en || (i_loop_state inside {LOOP_WAIT, LOOP_SS, LOOP_SS_CLOSED});
   endfunction
 
   function automatic int clamp_dp(input int value);
