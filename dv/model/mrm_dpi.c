@@ -167,6 +167,11 @@ int mrm_ref_share(int itot, int n8)
   return (int)ref_share(itot, n8);
 }
 
+int mrm_ref_rcp(int vref)
+{
+  return (int)ref_rcp(vref);
+}
+
 int mrm_ref_slot_offset(int j, int period, int n)
 {
   return (int)ref_slot_offset(j, period, n);
@@ -190,13 +195,16 @@ void mrm_ref_comp_reset(void)
   dpi_comp_ready = 1;
 }
 
-void mrm_ref_comp_cfg(int duty_min, int duty_max, int ss_step, int fp_entry, int fp_exit,
-                      int fp_slope, int slope_en, int fp_max_on, int fp_holdoff)
+void mrm_ref_comp_cfg(int duty_min, int duty_max, int ss_step, int vref, int skip_en,
+                      int fp_entry, int fp_exit, int fp_slope, int slope_en, int fp_max_on,
+                      int fp_holdoff)
 {
   ref_comp_cfg_t cfg;
   cfg.duty_min   = duty_min & 0xFFFF;
   cfg.duty_max   = duty_max & 0xFFFF;
   cfg.ss_step    = ss_step & 0xFFFF;
+  cfg.vref       = vref & 0xFFFF;
+  cfg.skip_en    = skip_en != 0;
   cfg.fp_entry   = fp_entry & 0xFFFF;
   cfg.fp_exit    = ref_sext(fp_exit, 16);
   cfg.fp_slope   = fp_slope & 0xFFFF;
@@ -206,9 +214,14 @@ void mrm_ref_comp_cfg(int duty_min, int duty_max, int ss_step, int fp_entry, int
   ref_comp_cfg(comp(), &cfg);
 }
 
-int mrm_ref_comp_sample(int64_t cycle, int err_raw, int err_filt, int phases_ready)
+int mrm_ref_comp_sample(int64_t cycle, int err_raw, int err_filt, int phases_ready, int trunc)
 {
-  return ref_comp_sample(comp(), cycle, err_raw, err_filt, phases_ready != 0);
+  return ref_comp_sample(comp(), cycle, err_raw, err_filt, phases_ready != 0, trunc != 0);
+}
+
+void mrm_ref_comp_duty(int64_t cycle)
+{
+  ref_comp_duty(comp(), cycle);
 }
 
 void mrm_ref_comp_rail(int64_t cycle, int rail_run)
@@ -219,6 +232,11 @@ void mrm_ref_comp_rail(int64_t cycle, int rail_run)
 void mrm_ref_comp_ff(int64_t cycle, int ff_valid, int ff, int ff_stale)
 {
   ref_comp_ff(comp(), cycle, ff_valid != 0, ff, ff_stale != 0);
+}
+
+void mrm_ref_comp_rv(int64_t cycle, int rv_valid, int rv, int rv_ok)
+{
+  ref_comp_rv(comp(), cycle, rv_valid != 0, rv, rv_ok != 0);
 }
 
 void mrm_ref_comp_itot(int64_t cycle, int itot, int rll, int ll_en)
@@ -326,9 +344,19 @@ void mrm_twin_load(int ki, int b0, int b1, int b2, int a1, int a2)
   ref_twin_load(&dpi_twin, &coef);
 }
 
+void mrm_twin_state(int64_t integ, int64_t p1, int64_t p2, int64_t e1, int64_t e2)
+{
+  ref_twin_state(&dpi_twin, integ, p1, p2, e1, e2);
+}
+
 double mrm_twin_update(double e)
 {
   return ref_twin_update(&dpi_twin, e);
+}
+
+double mrm_twin_duty(double u, int ff)
+{
+  return ref_twin_duty(u, ff & 0xFFFFFF);
 }
 
 #ifdef __cplusplus

@@ -139,6 +139,12 @@ int64_t ref_share(int64_t itot, int64_t n8)
   return (r.div_zero || r.overflow) ? -1 : r.q_rnd;
 }
 
+int64_t ref_rcp(int64_t vref)
+{
+  ref_div_t r = ref_div(REF_RCP_DIVIDEND, vref & 0xFFFF, 24);
+  return (r.div_zero || r.overflow) ? -1 : r.q_rnd;
+}
+
 // =============================================================================
 // DPWM
 // =============================================================================
@@ -172,16 +178,22 @@ int64_t ref_oncount(int64_t dp, int64_t period, int64_t acc_in, int64_t min_on,
 // Compensator
 // =============================================================================
 
+#define Q22_ONE  ((int64_t)1 << 22)
+#define U_MAX    (((int64_t)1 << 23) - 1)
+#define RAMP_ONE 65536
+
 void ref_comp_reset(ref_comp_t *c)
 {
   memset(c, 0, sizeof(*c));
   c->cfg.duty_max   = 0x4000;
   c->cfg.ss_step    = 64;
+  c->cfg.vref       = 9600;
   c->cfg.fp_entry   = 0xFFFF;
   c->cfg.fp_slope   = 0xFFFF;
   c->cfg.fp_max_on  = 64;
   c->cfg.fp_holdoff = 64;
   c->ff_stale       = 1;
+  c->rv_due         = -1;
 }
 
 void ref_comp_cfg(ref_comp_t *c, const ref_comp_cfg_t *cfg)
@@ -189,44 +201,82 @@ void ref_comp_cfg(ref_comp_t *c, const ref_comp_cfg_t *cfg)
   c->cfg = *cfg;
 }
 
+static int64_t min64(int64_t a, int64_t b)
+{
+  return a < b ? a : b;
+}
+
+static int64_t max64(int64_t a, int64_t b)
+{
+  return a > b ? a : b;
+}
+
+static int is_closed(int state)
+{
+  return state == REF_LOOP_SS_CLOSED || state == REF_LOOP_CLOSED;
+}
+
+static int64_t ss_step(const ref_comp_t *c)
+{
+  return c->cfg.ss_step ? c->cfg.ss_step : 1;
+}
+
+// State that a request or the outputs see: an update shows its change with its duty
+static int shown_state(const ref_comp_t *c, int64_t cycle)
+{
+  if (c->in_flight && cycle - c->last_accept <= REF_DUTY_LATENCY) return c->state_shown;
+  return c->state;
+}
+
 static void loop_clear(ref_comp_t *c)
 {
-  c->integ      = 0;
-  c->e1         = 0;
-  c->e2         = 0;
-  c->p1         = 0;
-  c->p2         = 0;
-  c->clamp_high = 0;
-  c->clamp_low  = 0;
-  c->fp_state   = REF_FP_IDLE;
-  c->fp_count   = 0;
+  c->integ    = 0;
+  c->e1       = 0;
+  c->e2       = 0;
+  c->p1       = 0;
+  c->p2       = 0;
+  c->ramp     = 0;
+  c->tgt      = 0;
+  c->high     = 0;
+  c->low      = 0;
+  c->fp_state = REF_FP_IDLE;
+  c->fp_count = 0;
+}
+
+// Re-initialization from update n, the integrator kept within its freeze rules
+static void reinit(ref_comp_t *c, int64_t e, int64_t u, int trunc)
+{
+  int64_t pdc = ref_sat(ref_term(c->bank[c->active].g, e, 4), 32);
+  int64_t ir  = ref_sat(shl(u, 12) - shl(pdc, 4), 36);
+  int64_t iv  = ir;
+
+  if (c->high || trunc) iv = min64(iv, c->integ);
+  if (c->low) iv = max64(iv, c->integ);
+  if (c->fp_state == REF_FP_ACTIVE) iv = c->integ;
+
+  c->integ = iv;
+  c->p1    = ref_sat(ref_asr(shl(u, 12) - iv, 4), 32);
+  c->p2    = c->p1;
+  c->e1    = e;
+  c->e2    = e;
+  c->out_reinit = 1;
 }
 
 // Commits and a bank change, with the re-initialization when asked for
-static void apply_requests(ref_comp_t *c, int reinit_allowed, int64_t e, int64_t u)
+static void apply_requests(ref_comp_t *c, int reinit_allowed, int64_t e, int64_t u, int trunc)
 {
-  int reinit = 0;
+  int wants_reinit = 0;
 
-  if (c->commit_pending) {
-    c->bank[c->commit_bank] = c->commit_coef;
-  }
+  if (c->commit_pending) c->bank[c->commit_bank] = c->commit_coef;
   if (c->bank_pending) {
-    c->active = c->bank_next;
-    reinit    = 1;
+    c->active    = c->bank_next;
+    wants_reinit = 1;
   }
-  if (c->commit_pending && c->commit_bank == c->active) reinit = 1;
+  if (c->commit_pending && c->commit_bank == c->active) wants_reinit = 1;
   c->commit_pending = 0;
   c->bank_pending   = 0;
 
-  if (reinit && reinit_allowed) {
-    int64_t pdc = ref_sat(ref_term(c->bank[c->active].g, e, 12), 24);
-    c->p1    = pdc;
-    c->p2    = pdc;
-    c->e1    = e;
-    c->e2    = e;
-    c->integ = ref_sat(u - pdc, 24);
-    c->out_reinit = 1;
-  }
+  if (wants_reinit && reinit_allowed) reinit(c, e, u, trunc);
 }
 
 static void fast_path(ref_comp_t *c, int64_t e)
@@ -254,28 +304,27 @@ static void fast_path(ref_comp_t *c, int64_t e)
   }
 }
 
-static void closed_update(ref_comp_t *c, int64_t e)
+// Control law, duty and clamp flags of one closed update
+static void law(ref_comp_t *c, int64_t e, int trunc)
 {
   const ref_coef_t *k = &c->bank[c->active];
   int64_t p, inc, u, onepu, draw, duty;
   int     freeze;
 
-  fast_path(c, e);
+  p = ref_sat(ref_term(k->b0, e, 4) + ref_term(k->b1, c->e1, 4) + ref_term(k->b2, c->e2, 4) -
+                  ref_term(k->a1, c->p1, 22) - ref_term(k->a2, c->p2, 22),
+              32);
+  inc    = k->ki * e;
+  freeze = c->fp_state == REF_FP_ACTIVE || (c->high && inc > 0) || (c->low && inc < 0) ||
+           (trunc && inc > 0);
+  if (!freeze) c->integ = ref_sat(c->integ + inc, 36);
+  u = ref_sat(ref_rnd(c->integ + shl(p, 4), 12), 24);
 
-  p = ref_sat(ref_term(k->b0, e, 12) + ref_term(k->b1, c->e1, 12) + ref_term(k->b2, c->e2, 12)
-              - ref_term(k->a1, c->p1, 22) - ref_term(k->a2, c->p2, 22), 24);
-  inc    = ref_term(k->ki, e, 12);
-  freeze = c->fp_state == REF_FP_ACTIVE || (c->clamp_high && inc > 0) ||
-           (c->clamp_low && inc < 0);
-  if (!freeze) c->integ = ref_sat(c->integ + inc, 24);
-  u = ref_sat(c->integ + p, 24);
-
-  onepu = ((int64_t)1 << 22) + u;
-  draw  = onepu <= 0 ? 0 : (c->ff * onepu + ((int64_t)1 << 29)) >> 30;
-  if (draw > 65535) draw = 65535;
-  duty = draw > c->cfg.duty_max ? c->cfg.duty_max : draw < c->cfg.duty_min ? c->cfg.duty_min : draw;
-  c->clamp_high = draw > c->cfg.duty_max;
-  c->clamp_low  = draw < c->cfg.duty_min;
+  onepu = Q22_ONE + u;
+  draw  = onepu <= 0 ? 0 : min64((c->ff * onepu + ((int64_t)1 << 29)) >> 30, 65535);
+  duty  = draw > c->cfg.duty_max ? c->cfg.duty_max : draw < c->cfg.duty_min ? c->cfg.duty_min : draw;
+  c->high = draw > c->cfg.duty_max || u == U_MAX;
+  c->low  = draw < c->cfg.duty_min || onepu <= 0;
 
   c->e2 = c->e1;
   c->e1 = e;
@@ -286,23 +335,94 @@ static void closed_update(ref_comp_t *c, int64_t e)
   c->out_u       = u;
   c->out_i       = c->integ;
   c->out_p       = p;
-  c->out_i_after = c->integ;
+  c->out_u_after = u;
+}
 
-  if (c->bank_pending || c->commit_pending) {
-    apply_requests(c, 1, e, u);
-    c->out_i_after = c->integ;
+// Hand-over from the open ramp: continue the applied duty, or Vout / Vin when higher
+static void handover(ref_comp_t *c, int64_t err_raw, int64_t um)
+{
+  int64_t uc = shl(c->ramp, 6) - Q22_ONE;
+  int64_t up = err_raw < 0 ? max64(uc, um) : uc;
+
+  c->integ = shl(up, 12);
+  c->p1    = 0;
+  c->p2    = 0;
+  c->e1    = 0;
+  c->e2    = 0;
+  c->tgt   = ref_sat(-(shl(err_raw, 6) + c->droop), 18);
+  c->tstep = max64((10 * c->cfg.vref * ss_step(c) + ((int64_t)1 << 15)) >> 16, 1);
+  c->high  = 0;
+  c->low   = 0;
+  c->state = REF_LOOP_SS_CLOSED;
+  c->out_handover = 1;
+}
+
+static void open_update(ref_comp_t *c, int64_t err_raw, int64_t um)
+{
+  int64_t duty;
+  int     inside = err_raw > -512 && err_raw < 511;
+
+  c->ramp = min64(c->ramp + ss_step(c), RAMP_ONE);
+  duty    = (c->ff * c->ramp + ((int64_t)1 << 23)) >> 24;
+  c->out_duty = min64(duty, c->cfg.duty_max);
+  c->ss_skip  = err_raw >= 0;
+  if ((c->rv_ok && inside) || (c->ramp == RAMP_ONE && err_raw < 0)) handover(c, err_raw, um);
+}
+
+// Target offset of a closed-ramp update: hold while the output lags, else step to zero
+static int64_t ramp_target(const ref_comp_t *c, int64_t ed, int trunc)
+{
+  int64_t prev = c->tgt;
+  int64_t lag;
+
+  if (prev == 0) return 0;
+  lag = prev > 0 ? ed - prev : prev - ed;
+  if (trunc || lag > 2 * c->tstep) return prev;
+  return prev > 0 ? max64(prev - c->tstep, 0) : min64(prev + c->tstep, 0);
+}
+
+static void closed_ramp_update(ref_comp_t *c, int64_t ed, int64_t um, int trunc)
+{
+  int64_t e, u;
+
+  c->tgt = ramp_target(c, ed, trunc);
+  e      = ref_sat(ed - c->tgt, 18);
+  c->out_e = e;
+  law(c, e, trunc);
+
+  u = c->out_u;
+  if (c->tgt == 0 && (e < 0 ? -e : e) <= 2 * c->tstep) {
+    if (!c->cfg.skip_en && !trunc) {
+      u        = max64(u, um);
+      c->integ = ref_sat(shl(u, 12) - shl(c->p1, 4), 36);
+      c->out_release = 1;
+    }
+    c->out_u_after = u;
+    c->state = REF_LOOP_CLOSED;
   }
+  if (c->bank_pending || c->commit_pending) apply_requests(c, 1, e, u, trunc);
+}
+
+static void closed_update(ref_comp_t *c, int64_t e, int trunc)
+{
+  fast_path(c, e);
+  law(c, e, trunc);
+  if (c->bank_pending || c->commit_pending) apply_requests(c, 1, e, c->out_u, trunc);
 }
 
 int ref_comp_sample(ref_comp_t *c, int64_t cycle, int64_t err_raw, int64_t err_filt,
-                    int phases_ready)
+                    int phases_ready, int trunc)
 {
-  int64_t e;
+  int64_t ed, um;
 
   while (c->droop_count > 0 && c->droop_due[c->droop_head] <= cycle) {
-    c->droop = c->droop_next[c->droop_head];
+    c->droop      = c->droop_next[c->droop_head];
     c->droop_head = (c->droop_head + 1) % REF_DROOP_QUEUE;
     c->droop_count--;
+  }
+  if (c->rv_due >= 0 && c->rv_due <= cycle) {
+    c->rv     = c->rv_next;
+    c->rv_due = -1;
   }
 
   if (c->have_accept && cycle - c->last_accept < 24) {
@@ -311,52 +431,73 @@ int ref_comp_sample(ref_comp_t *c, int64_t cycle, int64_t err_raw, int64_t err_f
   }
   c->have_accept = 1;
   c->last_accept = cycle;
+  c->in_flight   = 1;
+  c->state_shown = c->state;
   c->updates++;
 
-  e = ref_sat(-(err_filt + c->droop), 18);
-  c->out_e      = e;
-  c->out_droop  = c->droop;
-  c->out_state  = c->state;
-  c->out_u      = 0;
-  c->out_i      = 0;
-  c->out_p      = 0;
-  c->out_i_after = 0;
-  c->out_duty   = 0;
-  c->out_reinit = 0;
-  c->ss_skip    = 0;
+  ed = ref_sat(-(err_filt + c->droop), 18);
+  um = ref_sat(ref_rnd(shl(err_raw, 6) * c->rv, 16), 24);
+  c->out_ed       = ed;
+  c->out_e        = ed;
+  c->out_droop    = c->droop;
+  c->out_um       = um;
+  c->out_state    = c->state;
+  c->out_trunc    = trunc != 0;
+  c->out_u        = 0;
+  c->out_i        = 0;
+  c->out_p        = 0;
+  c->out_i_after  = 0;
+  c->out_u_after  = 0;
+  c->out_duty     = 0;
+  c->out_reinit   = 0;
+  c->out_handover = 0;
+  c->out_release  = 0;
+  c->out_aborted  = 0;
+  c->ss_skip      = 0;
 
-  if (c->state == REF_LOOP_WAIT && phases_ready && c->ff_seen && !c->ff_stale) {
-    c->state = REF_LOOP_SS;
+  if (c->state == REF_LOOP_WAIT && phases_ready && c->ff_seen && !c->ff_stale && c->rv_ok) {
+    c->state = REF_LOOP_SS_OPEN;
   }
 
-  if (c->state == REF_LOOP_SS) {
-    c->ramp += c->cfg.ss_step;
-    if (c->ramp > 65536) c->ramp = 65536;
-    c->out_duty = (c->ff * c->ramp + ((int64_t)1 << 23)) >> 24;
-    if (c->out_duty > c->cfg.duty_max) c->out_duty = c->cfg.duty_max;
-    c->ss_skip = err_raw >= 0;
-    if (c->ramp == 65536) {
-      c->ss_skip = 0;
-      loop_clear(c);
-      c->state = REF_LOOP_CLOSED;
-    }
-  } else if (c->state == REF_LOOP_CLOSED) {
-    closed_update(c, e);
+  switch (c->state) {
+    case REF_LOOP_SS_OPEN:
+      open_update(c, err_raw, um);
+      break;
+    case REF_LOOP_SS_CLOSED:
+      closed_ramp_update(c, ed, um, trunc != 0);
+      break;
+    case REF_LOOP_CLOSED:
+      closed_update(c, ed, trunc != 0);
+      break;
+    default:
+      break;
   }
 
-  c->out_fast = c->fp_state == REF_FP_ACTIVE;
+  c->out_i_after = c->integ;
+  c->out_fast    = c->fp_state == REF_FP_ACTIVE && c->state == REF_LOOP_CLOSED;
   return 1;
+}
+
+void ref_comp_duty(ref_comp_t *c, int64_t cycle)
+{
+  (void)cycle;
+  c->in_flight = 0;
 }
 
 void ref_comp_rail(ref_comp_t *c, int64_t cycle, int rail_run)
 {
-  (void)cycle;
   if (!rail_run && c->state != REF_LOOP_OFF) {
-    c->state   = REF_LOOP_OFF;
-    c->ramp    = 0;
-    c->ss_skip = 0;
+    // an update under way gives no duty and writes nothing, as OFF clears it all
+    if (c->in_flight && cycle - c->last_accept <= REF_DUTY_LATENCY) {
+      c->out_duty    = 0;
+      c->out_aborted = 1;
+    }
+    c->in_flight = 0;
+    c->state     = REF_LOOP_OFF;
+    c->ss_skip   = 0;
+    c->out_fast  = 0;
     loop_clear(c);
-    apply_requests(c, 0, 0, 0);
+    apply_requests(c, 0, 0, 0, 0);
   } else if (rail_run && c->state == REF_LOOP_OFF) {
     c->state = REF_LOOP_WAIT;
   }
@@ -373,6 +514,20 @@ void ref_comp_ff(ref_comp_t *c, int64_t cycle, int ff_valid, int64_t ff, int ff_
   c->ff_stale = ff_stale;
 }
 
+// Called before the sample of the same cycle: RV valid counts at once, a new RV from the next cycle
+void ref_comp_rv(ref_comp_t *c, int64_t cycle, int rv_valid, int64_t rv, int rv_ok)
+{
+  if (c->rv_due >= 0 && c->rv_due <= cycle) {
+    c->rv     = c->rv_next;
+    c->rv_due = -1;
+  }
+  if (rv_valid) {
+    c->rv_next = rv & 0xFFFFFF;
+    c->rv_due  = cycle + 1;
+  }
+  c->rv_ok = rv_ok != 0;
+}
+
 void ref_comp_itot(ref_comp_t *c, int64_t cycle, int64_t itot, int64_t rll, int ll_en)
 {
   int slot;
@@ -386,58 +541,77 @@ void ref_comp_itot(ref_comp_t *c, int64_t cycle, int64_t itot, int64_t rll, int 
   c->droop_count++;
 }
 
+// A request is judged by the state shown in its own cycle
 void ref_comp_bank(ref_comp_t *c, int64_t cycle, int bank)
 {
-  (void)cycle;
   c->bank_pending = 1;
   c->bank_next    = bank & 3;
-  if (c->state != REF_LOOP_CLOSED) apply_requests(c, 0, 0, 0);
+  if (!is_closed(shown_state(c, cycle))) apply_requests(c, 0, 0, 0, 0);
 }
 
 void ref_comp_commit(ref_comp_t *c, int64_t cycle, int bank, const ref_coef_t *coef)
 {
-  (void)cycle;
+  if (c->commit_pending) return;
   c->commit_pending = 1;
   c->commit_bank    = bank & 3;
   c->commit_coef    = *coef;
-  if (c->state != REF_LOOP_CLOSED) apply_requests(c, 0, 0, 0);
+  if (!is_closed(shown_state(c, cycle))) apply_requests(c, 0, 0, 0, 0);
 }
 
 int64_t ref_comp_get(const ref_comp_t *c, const char *name, int *found)
 {
-  static const char *const names[] = {
-    "duty", "e", "droop", "u", "i", "p", "state", "fast", "ss_skip", "drops", "updates",
-    "i_after", "reinit", "used_state", "pending", "bank", "ramp", "fp_state", "droop_held"
+  struct {
+    const char *name;
+    int64_t     value;
+  } table[] = {
+    {"duty", c->out_duty},
+    {"e", c->out_e},
+    {"ed", c->out_ed},
+    {"droop", c->out_droop},
+    {"um", c->out_um},
+    {"u", c->out_u},
+    {"i", ref_asr(c->out_i, 12)},
+    {"i36", c->out_i},
+    {"p", c->out_p},
+    {"i_after", c->out_i_after},
+    {"u_after", c->out_u_after},
+    {"state", c->state},
+    {"used_state", c->out_state},
+    {"trunc", c->out_trunc},
+    {"fast", c->out_fast},
+    {"ss_skip", c->ss_skip},
+    {"drops", c->drops},
+    {"updates", c->updates},
+    {"reinit", c->out_reinit},
+    {"handover", c->out_handover},
+    {"release", c->out_release},
+    {"aborted", c->out_aborted},
+    {"pending", c->commit_pending},
+    {"bank_pending", c->bank_pending},
+    {"bank", c->active},
+    {"ramp", c->ramp},
+    {"tgt", c->tgt},
+    {"tstep", c->tstep},
+    {"high", c->high},
+    {"low", c->low},
+    {"fp_state", c->fp_state},
+    {"rv", c->rv_due >= 0 ? c->rv_next : c->rv},
+    {"rv_ok", c->rv_ok},
+    {"state_i", c->integ},
+    {"state_p1", c->p1},
+    {"state_p2", c->p2},
+    {"state_e1", c->e1},
+    {"state_e2", c->e2},
+    {"droop_held", c->droop_count > 0
+                       ? c->droop_next[(c->droop_head + c->droop_count - 1) % REF_DROOP_QUEUE]
+                       : c->droop},
   };
-  int64_t values[19];
-  size_t  n;
+  size_t n;
 
-  values[0]  = c->out_duty;
-  values[1]  = c->out_e;
-  values[2]  = c->out_droop;
-  values[3]  = c->out_u;
-  values[4]  = c->out_i;
-  values[5]  = c->out_p;
-  values[6]  = c->state;
-  values[7]  = c->out_fast;
-  values[8]  = c->ss_skip;
-  values[9]  = c->drops;
-  values[10] = c->updates;
-  values[11] = c->out_i_after;
-  values[12] = c->out_reinit;
-  values[13] = c->out_state;
-  values[14] = c->commit_pending;
-  values[15] = c->active;
-  values[16] = c->ramp;
-  values[17] = c->fp_state;
-  values[18] = c->droop_count > 0
-                   ? c->droop_next[(c->droop_head + c->droop_count - 1) % REF_DROOP_QUEUE]
-                   : c->droop;
-
-  for (n = 0; n < sizeof(names) / sizeof(names[0]); n++) {
-    if (strcmp(name, names[n]) == 0) {
+  for (n = 0; n < sizeof(table) / sizeof(table[0]); n++) {
+    if (strcmp(name, table[n].name) == 0) {
       if (found) *found = 1;
-      return values[n];
+      return table[n].value;
     }
   }
   if (found) *found = 0;

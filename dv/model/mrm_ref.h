@@ -45,6 +45,7 @@ typedef struct {
 ref_div_t ref_div(int64_t a, int64_t d, int q_width);
 int64_t   ref_ff(int64_t vref, int64_t vinf);
 int64_t   ref_share(int64_t itot, int64_t n8);
+int64_t   ref_rcp(int64_t vref);
 
 // -----------------------------------------------------------------------------
 // DPWM
@@ -56,19 +57,24 @@ int64_t ref_oncount(int64_t dp, int64_t period, int64_t acc_in, int64_t min_on,
 // -----------------------------------------------------------------------------
 // Compensator
 // -----------------------------------------------------------------------------
-enum { REF_LOOP_OFF = 0, REF_LOOP_WAIT = 1, REF_LOOP_SS = 2, REF_LOOP_CLOSED = 3 };
+enum {
+  REF_LOOP_OFF = 0, REF_LOOP_WAIT = 1, REF_LOOP_SS_OPEN = 2, REF_LOOP_CLOSED = 3,
+  REF_LOOP_SS_CLOSED = 6
+};
 enum { REF_FP_IDLE = 0, REF_FP_ACTIVE = 1, REF_FP_HOLDOFF = 2 };
 
-#define REF_DROOP_QUEUE 8
+#define REF_DROOP_QUEUE   8
+#define REF_DUTY_LATENCY  18
+#define REF_RCP_DIVIDEND  INT64_C(27487790694)
 
 typedef struct {
   int64_t ki, b0, b1, b2, a1, a2, g;
 } ref_coef_t;
 
 typedef struct {
-  int64_t duty_min, duty_max, ss_step;
+  int64_t duty_min, duty_max, ss_step, vref;
   int64_t fp_entry, fp_exit, fp_slope, fp_max_on, fp_holdoff;
-  int     slope_en;
+  int     slope_en, skip_en;
 } ref_comp_cfg_t;
 
 typedef struct {
@@ -87,6 +93,10 @@ typedef struct {
   int64_t        ff;
   int            ff_seen;
   int            ff_stale;
+  int64_t        rv;
+  int64_t        rv_next;
+  int64_t        rv_due;
+  int            rv_ok;
   int64_t        droop;
   int64_t        droop_due[REF_DROOP_QUEUE];
   int64_t        droop_next[REF_DROOP_QUEUE];
@@ -95,6 +105,8 @@ typedef struct {
 
   // loop state
   int            state;
+  int            state_shown;
+  int            in_flight;
   int            have_accept;
   int64_t        last_accept;
   int64_t        drops;
@@ -102,31 +114,42 @@ typedef struct {
   int64_t        integ;
   int64_t        e1, e2, p1, p2;
   int64_t        ramp;
-  int            clamp_high;
-  int            clamp_low;
+  int64_t        tgt;
+  int64_t        tstep;
+  int            high;
+  int            low;
   int            fp_state;
   int64_t        fp_count;
   int            ss_skip;
 
   // results of the latest update
   int64_t        out_duty;
+  int64_t        out_ed;
   int64_t        out_e;
   int64_t        out_droop;
+  int64_t        out_um;
   int64_t        out_u;
   int64_t        out_i;
   int64_t        out_p;
   int64_t        out_i_after;
+  int64_t        out_u_after;
   int            out_state;
+  int            out_trunc;
   int            out_fast;
   int            out_reinit;
+  int            out_handover;
+  int            out_release;
+  int            out_aborted;
 } ref_comp_t;
 
 void    ref_comp_reset(ref_comp_t *c);
 void    ref_comp_cfg(ref_comp_t *c, const ref_comp_cfg_t *cfg);
 int     ref_comp_sample(ref_comp_t *c, int64_t cycle, int64_t err_raw, int64_t err_filt,
-                        int phases_ready);
+                        int phases_ready, int trunc);
+void    ref_comp_duty(ref_comp_t *c, int64_t cycle);
 void    ref_comp_rail(ref_comp_t *c, int64_t cycle, int rail_run);
 void    ref_comp_ff(ref_comp_t *c, int64_t cycle, int ff_valid, int64_t ff, int ff_stale);
+void    ref_comp_rv(ref_comp_t *c, int64_t cycle, int rv_valid, int64_t rv, int rv_ok);
 void    ref_comp_itot(ref_comp_t *c, int64_t cycle, int64_t itot, int64_t rll, int ll_en);
 void    ref_comp_bank(ref_comp_t *c, int64_t cycle, int bank);
 void    ref_comp_commit(ref_comp_t *c, int64_t cycle, int bank, const ref_coef_t *coef);
@@ -172,7 +195,9 @@ typedef struct {
 
 void   ref_twin_reset(ref_twin_t *t);
 void   ref_twin_load(ref_twin_t *t, const ref_coef_t *coef);
+void   ref_twin_state(ref_twin_t *t, int64_t integ, int64_t p1, int64_t p2, int64_t e1, int64_t e2);
 double ref_twin_update(ref_twin_t *t, double e);
+double ref_twin_duty(double u, int64_t ff);
 
 #ifdef __cplusplus
 }

@@ -227,14 +227,18 @@ static int64_t get(const ref_comp_t *c, const char *name)
   return ref_comp_get(c, name, NULL);
 }
 
-static void comp_start(ref_comp_t *c, int64_t duty_max)
+#define RV_9600 2863312
+#define FF_16TH 1048576
+
+static void comp_start(ref_comp_t *c, int64_t duty_max, int64_t step)
 {
   ref_comp_cfg_t cfg;
 
   ref_comp_reset(c);
   memset(&cfg, 0, sizeof(cfg));
   cfg.duty_max   = duty_max;
-  cfg.ss_step    = 16384;
+  cfg.ss_step    = step;
+  cfg.vref       = 9600;
   cfg.fp_entry   = 0xFFFF;
   cfg.fp_slope   = 0xFFFF;
   cfg.fp_max_on  = 64;
@@ -242,76 +246,352 @@ static void comp_start(ref_comp_t *c, int64_t duty_max)
   ref_comp_cfg(c, &cfg);
 }
 
-static void test_comp_soft_start(void)
+// Rail up, FF of 1/16 and the reciprocal of 0.75 V
+static void comp_ready(ref_comp_t *c, int64_t cycle)
 {
-  ref_comp_t c;
-  ref_coef_t k = {4096, 8192, 0, 0, 0, 0, 8192};
-
-  comp_start(&c, 4096);
-  check("off update", ref_comp_sample(&c, 0, 0, 0, 1), 1);
-  check("off duty", get(&c, "duty"), 0);
-  ref_comp_rail(&c, 0, 1);
-  check("wait after rail", get(&c, "state"), REF_LOOP_WAIT);
-  ref_comp_sample(&c, 24, -10, -640, 1);
-  check("wait without ff", get(&c, "state"), REF_LOOP_WAIT);
-  check("wait e", get(&c, "e"), 640);
-  ref_comp_ff(&c, 25, 1, 1048576, 0);
-
-  check("ramp 1 accepted", ref_comp_sample(&c, 48, -10, -640, 1), 1);
-  check("ramp 1 duty", get(&c, "duty"), 1024);
-  check("ramp 1 skip", get(&c, "ss_skip"), 0);
-  check("ramp 1 state", get(&c, "state"), REF_LOOP_SS);
-  check("close sample dropped", ref_comp_sample(&c, 71, 0, 0, 1), 0);
-  check("drop count", get(&c, "drops"), 1);
-  ref_comp_sample(&c, 72, 0, 0, 1);
-  check("ramp 2 duty", get(&c, "duty"), 2048);
-  check("ramp 2 skip", get(&c, "ss_skip"), 1);
-  ref_comp_sample(&c, 96, 3, 192, 1);
-  check("ramp 3 duty", get(&c, "duty"), 3072);
-  ref_comp_sample(&c, 120, -1, -64, 1);
-  check("ramp 4 duty", get(&c, "duty"), 4096);
-  check("closed", get(&c, "state"), REF_LOOP_CLOSED);
-  check("updates", get(&c, "updates"), 6);
-
-  // commit to the active bank waits for the next update, then re-initializes
-  ref_comp_commit(&c, 121, 0, &k);
-  check("commit pending", get(&c, "pending"), 1);
-  ref_comp_sample(&c, 144, -2, -128, 1);
-  check("old bank u", get(&c, "u"), 0);
-  check("old bank duty", get(&c, "duty"), 4096);
-  check("reinit", get(&c, "reinit"), 1);
-  check("reinit I", get(&c, "i_after"), -256);
-  ref_comp_sample(&c, 168, -2, -128, 1);
-  check("steady P", get(&c, "p"), 256);
-  check("steady I", get(&c, "i"), -128);
-  check("steady u", get(&c, "u"), 128);
-  check("steady duty", get(&c, "duty"), 4096);
-
-  // clamp high freezes a positive increment
-  ref_comp_sample(&c, 192, -20, -1280, 1);
-  check("clamp u", get(&c, "u"), 3712);
-  check("clamp duty", get(&c, "duty"), 4096);
-  ref_comp_sample(&c, 216, -20, -1280, 1);
-  check("frozen I", get(&c, "i"), 1152);
-
-  // rail stop empties the loop in the next cycle
-  ref_comp_rail(&c, 217, 0);
-  check("off state", get(&c, "state"), REF_LOOP_OFF);
-  ref_comp_sample(&c, 240, -20, -1280, 1);
-  check("off duty again", get(&c, "duty"), 0);
-  check("off I", get(&c, "i"), 0);
+  ref_comp_rail(c, cycle, 1);
+  ref_comp_ff(c, cycle, 1, FF_16TH, 0);
+  ref_comp_rv(c, cycle, 1, RV_9600, 1);
 }
 
-static void test_comp_fast_droop_bank(void)
+// Loop placed in a state directly, for the cases that start mid-run
+static void comp_force(ref_comp_t *c, int state, int64_t integ)
+{
+  c->state = state;
+  c->integ = integ;
+  c->ff    = FF_16TH;
+  c->rv    = RV_9600;
+  c->rv_ok = 1;
+}
+
+// =============================================================================
+// Compensator: soft start
+// =============================================================================
+static void test_comp_open_ramp(void)
+{
+  ref_comp_t c;
+  int64_t    t = 0;
+
+  comp_start(&c, 0x4000, 16384);
+  check("off update", ref_comp_sample(&c, t, 0, 0, 1, 0), 1);
+  check("off duty", get(&c, "duty"), 0);
+  ref_comp_rail(&c, t + 1, 1);
+  check("wait after rail", get(&c, "state"), REF_LOOP_WAIT);
+  ref_comp_sample(&c, t += 24, -10, -640, 1, 0);
+  check("wait without ff", get(&c, "state"), REF_LOOP_WAIT);
+  check("wait e", get(&c, "e"), 640);
+  ref_comp_ff(&c, t + 1, 1, FF_16TH, 0);
+  ref_comp_sample(&c, t += 24, -10, -640, 1, 0);
+  check("wait without rv", get(&c, "state"), REF_LOOP_WAIT);
+  check("wait duty", get(&c, "duty"), 0);
+  ref_comp_rv(&c, t + 1, 1, RV_9600, 1);
+  ref_comp_sample(&c, t += 24, -10, -640, 0, 0);
+  check("wait without phases", get(&c, "state"), REF_LOOP_WAIT);
+
+  // below the window: ramp only, (2^20 * 16384 + 2^23) >> 24 = 1024
+  check("ramp 1 accepted", ref_comp_sample(&c, t += 24, -512, -32768, 1, 0), 1);
+  check("ramp 1 duty", get(&c, "duty"), 1024);
+  check("ramp 1 skip", get(&c, "ss_skip"), 0);
+  check("ramp 1 state", get(&c, "state"), REF_LOOP_SS_OPEN);
+  check("ramp 1 u", get(&c, "u"), 0);
+  check("close sample dropped", ref_comp_sample(&c, t + 23, 0, 0, 1, 0), 0);
+  check("drop count", get(&c, "drops"), 1);
+
+  // above the window: every pulse skipped
+  ref_comp_sample(&c, t += 24, 511, 32704, 1, 0);
+  check("ramp 2 duty", get(&c, "duty"), 2048);
+  check("ramp 2 skip", get(&c, "ss_skip"), 1);
+  check("ramp 2 state", get(&c, "state"), REF_LOOP_SS_OPEN);
+
+  // in the window: um = rnd(-640 * 2863312, 16) = -27962 and uc = (49152 << 6) - 2^22
+  // = -1048576, so I = -27962 << 12
+  ref_comp_sample(&c, t += 24, -10, -640, 1, 0);
+  check("hand-over", get(&c, "handover"), 1);
+  check("hand-over duty", get(&c, "duty"), 3072);
+  check("hand-over skip", get(&c, "ss_skip"), 0);
+  check("hand-over u shown", get(&c, "u"), 0);
+  check("hand-over I shown", get(&c, "i"), 0);
+  check("hand-over um", get(&c, "um"), -27962);
+  check("preset I", get(&c, "state_i"), -27962 * 4096);
+  check("preset P", get(&c, "state_p1") | get(&c, "state_p2"), 0);
+  check("preset e", get(&c, "state_e1") | get(&c, "state_e2"), 0);
+  check("preset target", get(&c, "tgt"), 640);
+  // (10 * 9600 * 16384 + 2^15) >> 16
+  check("tstep", get(&c, "tstep"), 24000);
+  check("closed ramp", get(&c, "state"), REF_LOOP_SS_CLOSED);
+  check("updates", get(&c, "updates"), 7);
+
+  // droop takes part in the target: -((-10 << 6) + 12800)
+  comp_start(&c, 0x4000, 16384);
+  ref_comp_itot(&c, 0, 6400, 1024, 1);
+  comp_ready(&c, 0);
+  ref_comp_sample(&c, 24, -10, -640, 1, 0);
+  check("droop target", get(&c, "tgt"), -12160);
+  check("droop e of the hand-over", get(&c, "e"), -12160);
+}
+
+static void test_comp_full_ramp(void)
+{
+  ref_comp_t c;
+  int64_t    t = 0;
+  int        n;
+
+  // r reaches 1.0 below the window: uc = 0 beats um = rnd(-32768 * 2863312, 16)
+  comp_start(&c, 0xFFFF, 16384);
+  comp_ready(&c, t);
+  for (n = 1; n <= 3; n++) {
+    ref_comp_sample(&c, t += 24, -512, -32768, 1, 0);
+    check("low ramp duty", get(&c, "duty"), 1024 * n);
+    check("low ramp state", get(&c, "state"), REF_LOOP_SS_OPEN);
+  }
+  ref_comp_sample(&c, t += 24, -512, -32768, 1, 0);
+  check("full ramp duty", get(&c, "duty"), 4096);
+  check("full ramp um", get(&c, "um"), -1431656);
+  check("full ramp hand-over", get(&c, "state"), REF_LOOP_SS_CLOSED);
+  check("full ramp I", get(&c, "state_i"), 0);
+  check("full ramp target", get(&c, "tgt"), 32768);
+
+  // held above the window: the ramp stops at 1.0 and the loop stays open
+  comp_start(&c, 0xFFFF, 16384);
+  comp_ready(&c, t);
+  for (n = 1; n <= 5; n++) ref_comp_sample(&c, t += 24, 511, 32704, 1, 0);
+  check("held ramp", get(&c, "ramp"), 65536);
+  check("held duty", get(&c, "duty"), 4096);
+  check("held skip", get(&c, "ss_skip"), 1);
+  check("held state", get(&c, "state"), REF_LOOP_SS_OPEN);
+
+  // without a valid RV an in-window sample at or above zero does not hand over
+  ref_comp_rv(&c, t, 0, 0, 0);
+  ref_comp_sample(&c, t += 24, 5, 320, 1, 0);
+  check("no rv, no hand-over", get(&c, "state"), REF_LOOP_SS_OPEN);
+  ref_comp_sample(&c, t += 24, -5, -320, 1, 0);
+  check("no rv, full ramp below zero", get(&c, "handover"), 1);
+
+  // SS_STEP of zero acts as one: (10 * 20000 * 1 + 2^15) >> 16 = 3
+  comp_start(&c, 0xFFFF, 0);
+  c.cfg.vref = 20000;
+  comp_ready(&c, t);
+  ref_comp_sample(&c, t += 24, -512, -32768, 1, 0);
+  check("zero step ramp", get(&c, "ramp"), 1);
+  ref_comp_sample(&c, t += 24, -10, -640, 1, 0);
+  check("zero step tstep", get(&c, "tstep"), 3);
+}
+
+static void test_comp_positive_handover(void)
+{
+  ref_comp_t c;
+  int64_t    t = 0;
+
+  // Vout above Vref: up = uc = (1024 << 6) - 2^22, target above the setpoint
+  comp_start(&c, 0xFFFF, 1024);
+  comp_ready(&c, t);
+  ref_comp_sample(&c, t += 24, 100, 6400, 1, 0);
+  check("high hand-over", get(&c, "handover"), 1);
+  check("high hand-over duty", get(&c, "duty"), 64);
+  check("high hand-over skip", get(&c, "ss_skip"), 1);
+  check("high preset I", get(&c, "state_i"), (int64_t)-4128768 * 4096);
+  check("high target", get(&c, "tgt"), -6400);
+  // (10 * 9600 * 1024 + 2^15) >> 16
+  check("high tstep", get(&c, "tstep"), 1500);
+
+  // lag = -(ed - tgt) = 0, so the target moves by 1500
+  ref_comp_sample(&c, t += 24, 100, 6400, 1, 0);
+  check("high target moves", get(&c, "tgt"), -4900);
+  check("high e", get(&c, "e"), -1500);
+  check("closed ramp skip", get(&c, "ss_skip"), 0);
+
+  // lag = -4900 + 8000 = 3100 > 3000 holds it
+  ref_comp_sample(&c, t += 24, 125, 8000, 1, 0);
+  check("high target holds", get(&c, "tgt"), -4900);
+  check("high e held", get(&c, "e"), -3100);
+
+  // an output falling faster than the ramp: lag = -400
+  ref_comp_sample(&c, t += 24, 70, 4500, 1, 0);
+  check("high target follows", get(&c, "tgt"), -3400);
+  check("high e follows", get(&c, "e"), -1100);
+}
+
+static void test_comp_closed_ramp(void)
+{
+  ref_comp_t c;
+  ref_coef_t k = {4096, 4096, 0, 0, 0, 0, 4096};
+  int64_t    t = 0;
+  int64_t    hold[4] = {358, 264, 170, 76};
+  int        n;
+
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, t, 0, &k);
+  comp_ready(&c, t);
+
+  // (2^20 * 64 + 2^23) >> 24 = 4, (10 * 9600 * 64 + 2^15) >> 16 = 94
+  ref_comp_sample(&c, t += 24, -10, -640, 1, 0);
+  check("ramp hand-over", get(&c, "handover"), 1);
+  check("ramp hand-over duty", get(&c, "duty"), 4);
+  check("ramp tstep", get(&c, "tstep"), 94);
+  check("ramp preset I", get(&c, "state_i"), -114532352);
+
+  // lag = 600 - 640: target 546, e 54, P = rnd(4096 * 54, 4) = 13824,
+  // I = -114532352 + 4096 * 54, u = rnd(I + (P << 4), 12),
+  // D = (2^20 * (2^22 - 27854) + 2^29) >> 30
+  ref_comp_sample(&c, t += 24, -9, -600, 1, 0);
+  check("step 1 target", get(&c, "tgt"), 546);
+  check("step 1 e", get(&c, "e"), 54);
+  check("step 1 ed", get(&c, "ed"), 600);
+  check("step 1 P", get(&c, "p"), 13824);
+  check("step 1 I", get(&c, "i"), -27908);
+  check("step 1 u", get(&c, "u"), -27854);
+  check("step 1 duty", get(&c, "duty"), 4069);
+  check("step 1 state", get(&c, "state"), REF_LOOP_SS_CLOSED);
+
+  // T holds the target and freezes the positive increment
+  ref_comp_sample(&c, t += 24, -9, -600, 1, 1);
+  check("trunc target", get(&c, "tgt"), 546);
+  check("trunc I", get(&c, "i"), -27908);
+  check("trunc u", get(&c, "u"), -27854);
+
+  // lag = 1000 - 546 = 454 > 188 holds it; I += 4096 * 454, u = -27454 + 454
+  ref_comp_sample(&c, t += 24, -16, -1000, 1, 0);
+  check("lag target", get(&c, "tgt"), 546);
+  check("lag e", get(&c, "e"), 454);
+  check("lag I", get(&c, "i"), -27454);
+  check("lag u", get(&c, "u"), -27000);
+  check("lag duty", get(&c, "duty"), 4070);
+
+  // lag = -86 moves the target to 452
+  ref_comp_sample(&c, t += 24, -7, -460, 1, 0);
+  check("move target", get(&c, "tgt"), 452);
+  check("move e", get(&c, "e"), 8);
+  check("move I", get(&c, "i"), -27446);
+  check("move u", get(&c, "u"), -27438);
+
+  // output on the target
+  for (n = 0; n < 4; n++) {
+    ref_comp_sample(&c, t += 24, -1, -hold[n], 1, 0);
+    check("follow target", get(&c, "tgt"), hold[n]);
+    check("follow e", get(&c, "e"), 0);
+    check("follow state", get(&c, "state"), REF_LOOP_SS_CLOSED);
+  }
+
+  // target reaches zero with |e| <= 188: the last closed-ramp update, then the
+  // release preset with um = rnd(-320 * 2863312, 16) = -13981 above u
+  ref_comp_sample(&c, t += 24, -5, 0, 1, 0);
+  check("last target", get(&c, "tgt"), 0);
+  check("last u shown", get(&c, "u"), -27446);
+  check("last I shown", get(&c, "i"), -27446);
+  check("last duty", get(&c, "duty"), 4069);
+  check("last state", get(&c, "state"), REF_LOOP_CLOSED);
+  check("release", get(&c, "release"), 1);
+  check("release um", get(&c, "um"), -13981);
+  check("release I", get(&c, "state_i"), -13981 * 4096);
+
+  // D = (2^20 * (2^22 - 13981) + 2^29) >> 30
+  ref_comp_sample(&c, t += 24, 0, 0, 1, 0);
+  check("closed u", get(&c, "u"), -13981);
+  check("closed I", get(&c, "i"), -13981);
+  check("closed duty", get(&c, "duty"), 4082);
+
+  // SKIP_EN keeps I at the last closed-ramp update
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k);
+  comp_force(&c, REF_LOOP_SS_CLOSED, -112418816);
+  c.tgt       = 76;
+  c.tstep     = 94;
+  c.cfg.skip_en = 1;
+  ref_comp_sample(&c, 24, -5, 0, 1, 0);
+  check("skip last state", get(&c, "state"), REF_LOOP_CLOSED);
+  check("skip no release", get(&c, "release"), 0);
+  check("skip I kept", get(&c, "state_i"), -112418816);
+
+  // so does T, with a target already at zero
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k);
+  comp_force(&c, REF_LOOP_SS_CLOSED, -112418816);
+  c.tstep = 94;
+  ref_comp_sample(&c, 24, -5, 0, 1, 1);
+  check("trunc last state", get(&c, "state"), REF_LOOP_CLOSED);
+  check("trunc no release", get(&c, "release"), 0);
+  check("trunc I kept", get(&c, "state_i"), -112418816);
+}
+
+// =============================================================================
+// Compensator: freeze rules and fast path
+// =============================================================================
+static void test_comp_freeze(void)
+{
+  ref_comp_t c;
+  ref_coef_t big = {4096, 8388607, 0, 0, 0, 0, 0};
+  ref_coef_t ki  = {4096, 0, 0, 0, 0, 0, 0};
+  int64_t    t   = 0;
+
+  // P saturates at 2^31 - 1, so u sits at its positive limit with
+  // Draw = (2^20 * 12582911 + 2^29) >> 30 = 12288 inside DUTY_MAX
+  comp_start(&c, 0xFFFF, 64);
+  ref_comp_commit(&c, t, 0, &big);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  ref_comp_sample(&c, t += 24, -512, -60000, 1, 0);
+  check("u limit P", get(&c, "p"), 2147483647);
+  check("u limit u", get(&c, "u"), 8388607);
+  check("u limit duty", get(&c, "duty"), 12288);
+  check("u limit high", get(&c, "high"), 1);
+  check("u limit I", get(&c, "i36"), 245760000);
+  ref_comp_sample(&c, t += 24, -512, -60000, 1, 0);
+  check("high freezes I", get(&c, "i36"), 245760000);
+
+  // e = -1: P = rnd(-8388607, 4) = -524288, I = 245760000 - 4096,
+  // u = (245755904 - 8388608) / 4096
+  ref_comp_sample(&c, t += 24, 0, 1, 1, 0);
+  check("high lets I fall", get(&c, "i36"), 245755904);
+  check("high P", get(&c, "p"), -524288);
+  check("high u", get(&c, "u"), 57951);
+  check("high clears", get(&c, "high"), 0);
+
+  // onepu = 0 is low even with DUTY_MIN = 0
+  comp_start(&c, 0xFFFF, 64);
+  ref_comp_commit(&c, t, 0, &ki);
+  comp_force(&c, REF_LOOP_CLOSED, -((int64_t)1 << 34));
+  ref_comp_sample(&c, t += 24, 0, 0, 1, 0);
+  check("onepu zero u", get(&c, "u"), -4194304);
+  check("onepu zero duty", get(&c, "duty"), 0);
+  check("onepu zero low", get(&c, "low"), 1);
+  ref_comp_sample(&c, t += 24, 0, 10, 1, 0);
+  check("low freezes I", get(&c, "i36"), -((int64_t)1 << 34));
+  ref_comp_sample(&c, t += 24, 0, -10, 1, 0);
+  check("low lets I rise", get(&c, "i36"), -((int64_t)1 << 34) + 40960);
+  check("low u", get(&c, "u"), -4194294);
+  check("low clears", get(&c, "low"), 0);
+
+  // Draw below DUTY_MIN
+  c.cfg.duty_min = 5000;
+  ref_comp_sample(&c, t += 24, 0, -10, 1, 0);
+  check("duty min duty", get(&c, "duty"), 5000);
+  check("duty min low", get(&c, "low"), 1);
+
+  // T freezes a positive increment only
+  comp_start(&c, 0xFFFF, 64);
+  ref_comp_commit(&c, t, 0, &ki);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  ref_comp_sample(&c, t += 24, 0, -100, 1, 1);
+  check("trunc freezes", get(&c, "i36"), 0);
+  check("trunc flag", get(&c, "trunc"), 1);
+  ref_comp_sample(&c, t += 24, 0, 100, 1, 1);
+  check("trunc lets I fall", get(&c, "i36"), -409600);
+  ref_comp_sample(&c, t += 24, 0, -100, 1, 0);
+  check("no trunc integrates", get(&c, "i36"), 0);
+
+  // I saturates at s36
+  comp_force(&c, REF_LOOP_CLOSED, ((int64_t)1 << 35) - 100);
+  ref_comp_sample(&c, t += 24, 0, -100, 1, 0);
+  check("I saturates", get(&c, "i36"), ((int64_t)1 << 35) - 1);
+}
+
+static void test_comp_fast_droop(void)
 {
   ref_comp_t     c;
   ref_comp_cfg_t cfg;
   ref_coef_t     k0 = {4096, 0, 0, 0, 0, 0, 0};
-  ref_coef_t     k1 = {0, 4096, 0, 0, 0, 0, 4096};
   int64_t        t = 0;
-  int            n;
 
-  comp_start(&c, 0xFFFF);
+  comp_start(&c, 0xFFFF, 64);
   cfg = c.cfg;
   cfg.fp_entry   = 1000;
   cfg.fp_exit    = 100;
@@ -319,48 +599,291 @@ static void test_comp_fast_droop_bank(void)
   cfg.fp_holdoff = 1;
   ref_comp_cfg(&c, &cfg);
   ref_comp_commit(&c, 0, 0, &k0);
-  ref_comp_commit(&c, 0, 1, &k1);
-  ref_comp_rail(&c, 0, 1);
-  ref_comp_ff(&c, 0, 1, 1048576, 0);
-  for (n = 0; n < 4; n++) ref_comp_sample(&c, t += 24, -1, -64, 1);
-  check("fp closed", get(&c, "state"), REF_LOOP_CLOSED);
 
-  ref_comp_sample(&c, t += 24, -20, -1280, 1);
+  // not evaluated on the closed ramp
+  comp_force(&c, REF_LOOP_SS_CLOSED, 0);
+  c.tstep = 94;
+  c.tgt   = 2000;
+  ref_comp_sample(&c, t += 24, -60, -4000, 1, 0);
+  check("ramp e over entry", get(&c, "e"), 2000);
+  check("no fast on the ramp", get(&c, "fast"), 0);
+  check("ramp integrates", get(&c, "i"), 2000);
+
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  c.e1 = 0;
+  ref_comp_sample(&c, t += 24, -20, -1280, 1, 0);
   check("fp enters", get(&c, "fast"), 1);
   check("fp frozen", get(&c, "i"), 0);
-  ref_comp_sample(&c, t += 24, -20, -1280, 1);
+  ref_comp_sample(&c, t += 24, -20, -1280, 1, 0);
   check("fp still active", get(&c, "fast"), 1);
-  ref_comp_sample(&c, t += 24, -20, -1280, 1);
+  ref_comp_sample(&c, t += 24, -20, -1280, 1, 0);
   check("fp count out", get(&c, "fast"), 0);
   check("fp holdoff", get(&c, "fp_state"), REF_FP_HOLDOFF);
   check("fp integrates in holdoff", get(&c, "i"), 1280);
-  ref_comp_sample(&c, t += 24, -20, -1280, 1);
+  ref_comp_sample(&c, t += 24, -20, -1280, 1, 0);
   check("fp idle", get(&c, "fp_state"), REF_FP_IDLE);
-  ref_comp_sample(&c, t += 24, -20, -1280, 1);
+  ref_comp_sample(&c, t += 24, -20, -1280, 1, 0);
   check("fp again", get(&c, "fast"), 1);
-  ref_comp_sample(&c, t += 24, 0, 0, 1);
+  ref_comp_sample(&c, t += 24, 0, 0, 1, 0);
   check("fp exit on e", get(&c, "fp_state"), REF_FP_HOLDOFF);
 
   // droop lands four cycles after the current strobe
   ref_comp_itot(&c, t + 20, 6400, 1024, 1);
-  ref_comp_sample(&c, t += 23, 0, 0, 1);
+  ref_comp_sample(&c, t += 23, 0, 0, 1, 0);
   check("droop too early", get(&c, "e"), 0);
-  ref_comp_sample(&c, t += 24, 0, 0, 1);
+  ref_comp_sample(&c, t += 24, 0, 0, 1, 0);
   check("droop used", get(&c, "droop"), 12800);
   check("droop e", get(&c, "e"), -12800);
+}
 
-  // bank change: update with bank 0 then re-init from bank 1
-  ref_comp_bank(&c, t + 1, 1);
-  ref_comp_sample(&c, t += 24, 0, -1200, 1);
-  check("bank e", get(&c, "e"), -11600);
-  check("bank old I", get(&c, "i"), -21840);
-  check("bank old u", get(&c, "u"), -21840);
-  check("bank reinit I", get(&c, "i_after"), -10240);
+// =============================================================================
+// Compensator: divider reciprocal and its timing
+// =============================================================================
+static void test_comp_rv(void)
+{
+  ref_comp_t c;
+
+  check("rcp 0.75 V", ref_rcp(9600), RV_9600);
+  check("rcp lowest", ref_rcp(1639), 16771074);
+  check("rcp overflow", ref_rcp(1638), -1);
+  check("rcp zero", ref_rcp(0), -1);
+
+  // an RV strobed in the accept cycle is not yet used, its valid flag is
+  comp_start(&c, 0xFFFF, 64);
+  ref_comp_rail(&c, 0, 1);
+  ref_comp_ff(&c, 0, 1, FF_16TH, 0);
+  ref_comp_rv(&c, 24, 1, RV_9600, 1);
+  ref_comp_sample(&c, 24, -10, -640, 1, 0);
+  check("rv same cycle hand-over", get(&c, "handover"), 1);
+  check("rv same cycle um", get(&c, "um"), 0);
+  ref_comp_rv(&c, 25, 0, 0, 1);
+  check("rv next cycle", get(&c, "rv"), RV_9600);
+}
+
+// =============================================================================
+// Compensator: rail stop and coefficient banks
+// =============================================================================
+static void test_comp_rail_stop(void)
+{
+  ref_comp_t c;
+  ref_coef_t k = {4096, 4096, 0, 0, 0, 0, 4096};
+  ref_coef_t k1 = {0, 8192, 0, 0, 0, 0, 8192};
+
+  // stop while the update is under way: D = 0 and nothing kept
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k);
+  comp_force(&c, REF_LOOP_CLOSED, 409600);
+  ref_comp_sample(&c, 24, 0, -100, 1, 0);
+  check("before stop duty", get(&c, "duty"), 4096);
+  ref_comp_bank(&c, 26, 1);
+  ref_comp_rail(&c, 30, 0);
+  check("stopped update duty", get(&c, "duty"), 0);
+  check("stopped update", get(&c, "aborted"), 1);
+  check("stopped state", get(&c, "state"), REF_LOOP_OFF);
+  check("stopped I", get(&c, "state_i"), 0);
+  check("pending bank applied", get(&c, "bank"), 1);
+  check("no reinit at stop", get(&c, "reinit"), 0);
+  ref_comp_rail(&c, 31, 1);
+  check("wait again", get(&c, "state"), REF_LOOP_WAIT);
+
+  // a stop after the duty has left keeps that duty
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k);
+  comp_force(&c, REF_LOOP_CLOSED, 409600);
+  ref_comp_sample(&c, 24, 0, -100, 1, 0);
+  ref_comp_duty(&c, 40);
+  ref_comp_rail(&c, 41, 0);
+  check("late stop duty", get(&c, "duty"), 4096);
+  check("late stop", get(&c, "aborted"), 0);
+
+  // no duty call: an update is under way for at most 18 cycles
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k1);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  ref_comp_sample(&c, 24, 0, -100, 1, 0);
+  ref_comp_rail(&c, 43, 0);
+  check("stop after the latency", get(&c, "aborted"), 0);
+}
+
+static void test_comp_banks(void)
+{
+  ref_comp_t c;
+  ref_coef_t k0  = {4096, 4096, 0, 0, 0, 0, 4096};
+  ref_coef_t k1  = {0, 8192, 0, 0, 0, 0, 8192};
+  ref_coef_t kg0 = {0, 8192, 0, 0, 0, 0, 0};
+  ref_coef_t kgh = {0, 8192, 0, 0, 0, 0, 16384};
+
+  // e = 100 with bank 0: P = rnd(4096 * 100, 4) = 25600, I = 409600,
+  // u = (409600 + 409600) / 4096 = 200; bank 1 gives Pdc = rnd(8192 * 100, 4)
+  // = 51200 and Ir = (200 << 12) - (51200 << 4) = 0
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k0);
+  ref_comp_commit(&c, 0, 1, &k1);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  ref_comp_bank(&c, 1, 1);
+  check("bank pending", get(&c, "bank_pending"), 1);
+  check("bank not yet", get(&c, "bank"), 0);
+  ref_comp_sample(&c, 24, -2, -100, 1, 0);
+  check("bank old u", get(&c, "u"), 200);
+  check("bank old I", get(&c, "i36"), 409600);
+  check("bank reinit", get(&c, "reinit"), 1);
   check("bank active", get(&c, "bank"), 1);
-  ref_comp_sample(&c, t += 24, 0, -1200, 1);
-  check("bank steady P", get(&c, "p"), -11600);
-  check("bank steady I", get(&c, "i"), -10240);
-  check("bank steady u", get(&c, "u"), -21840);
+  check("bank reinit I", get(&c, "state_i"), 0);
+  check("bank reinit P", get(&c, "state_p1"), 51200);
+  check("bank reinit P2", get(&c, "state_p2"), 51200);
+  check("bank reinit e", get(&c, "state_e2"), 100);
+  ref_comp_duty(&c, 40);
+  ref_comp_sample(&c, 48, -2, -100, 1, 0);
+  check("bank steady P", get(&c, "p"), 51200);
+  check("bank steady u", get(&c, "u"), 200);
+
+  // g = 0: Ir = 819200 above I[n] = 409600; a high update keeps I and P takes
+  // the rest, (819200 - 409600) >> 4
+  comp_start(&c, 4000, 64);
+  ref_comp_commit(&c, 0, 0, &k0);
+  ref_comp_commit(&c, 0, 1, &kg0);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  ref_comp_bank(&c, 1, 1);
+  ref_comp_sample(&c, 24, -2, -100, 1, 0);
+  check("high reinit duty", get(&c, "duty"), 4000);
+  check("high reinit I", get(&c, "state_i"), 409600);
+  check("high reinit P", get(&c, "state_p1"), 25600);
+
+  // the same without the clamp: I' = Ir and P = Pdc = 0
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k0);
+  ref_comp_commit(&c, 0, 1, &kg0);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  ref_comp_bank(&c, 1, 1);
+  ref_comp_sample(&c, 24, -2, -100, 1, 0);
+  check("free reinit I", get(&c, "state_i"), 819200);
+  check("free reinit P", get(&c, "state_p1"), 0);
+
+  // g = 16384: Ir = 819200 - (102400 << 4) below I[n]; a low update keeps I
+  comp_start(&c, 0x4000, 64);
+  c.cfg.duty_min = 5000;
+  ref_comp_commit(&c, 0, 0, &k0);
+  ref_comp_commit(&c, 0, 1, &kgh);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  ref_comp_bank(&c, 1, 1);
+  ref_comp_sample(&c, 24, -2, -100, 1, 0);
+  check("low reinit duty", get(&c, "duty"), 5000);
+  check("low reinit I", get(&c, "state_i"), 409600);
+  check("low reinit P", get(&c, "state_p1"), 25600);
+
+  // T: the increment is frozen, u = 100, Ir = 409600 limited to I[n] = 0
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k0);
+  ref_comp_commit(&c, 0, 1, &kg0);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  ref_comp_bank(&c, 1, 1);
+  ref_comp_sample(&c, 24, -2, -100, 1, 1);
+  check("trunc reinit u", get(&c, "u"), 100);
+  check("trunc reinit I", get(&c, "state_i"), 0);
+  check("trunc reinit P", get(&c, "state_p1"), 25600);
+
+  // fast path: Ir = 409600 - (102400 << 4) would be below I[n] = 0, fast keeps I
+  comp_start(&c, 0x4000, 64);
+  c.cfg.fp_entry = 50;
+  ref_comp_commit(&c, 0, 0, &k0);
+  ref_comp_commit(&c, 0, 1, &kgh);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  ref_comp_bank(&c, 1, 1);
+  ref_comp_sample(&c, 24, -2, -100, 1, 0);
+  check("fast reinit fast", get(&c, "fast"), 1);
+  check("fast reinit I", get(&c, "state_i"), 0);
+  check("fast reinit P", get(&c, "state_p1"), 25600);
+
+  // a commit to the active bank re-initializes, one to another bank only writes
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k0);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  ref_comp_commit(&c, 1, 2, &k1);
+  ref_comp_sample(&c, 24, -2, -100, 1, 0);
+  check("other bank no reinit", get(&c, "reinit"), 0);
+  check("other bank written", c.bank[2].g, 8192);
+  ref_comp_duty(&c, 40);
+  ref_comp_commit(&c, 41, 0, &kg0);
+  ref_comp_commit(&c, 42, 0, &k1);
+  check("second commit ignored", c.commit_coef.g, 0);
+  ref_comp_sample(&c, 48, -2, -100, 1, 0);
+  check("active bank reinit", get(&c, "reinit"), 1);
+  check("active bank committed", c.bank[0].g, 0);
+
+  // bank change and commit at one boundary: the committed bank 3 after it
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k0);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  ref_comp_bank(&c, 1, 3);
+  ref_comp_commit(&c, 2, 3, &k1);
+  ref_comp_sample(&c, 24, -2, -100, 1, 0);
+  check("joint boundary bank", get(&c, "bank"), 3);
+  check("joint boundary P", get(&c, "state_p1"), 51200);
+}
+
+static void test_comp_bank_soft_start(void)
+{
+  ref_comp_t c;
+  ref_coef_t k0 = {4096, 4096, 0, 0, 0, 0, 4096};
+  ref_coef_t kb = {0, 4096, 0, 0, 0, 0, 4096};
+  ref_coef_t kn = {0, 4096, 0, 0, 0, 0, -4096};
+
+  // a request while the hand-over is under way is judged in SS_OPEN and the
+  // preset stands; one after its duty waits for the next update
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k0);
+  ref_comp_commit(&c, 0, 1, &kb);
+  comp_ready(&c, 0);
+  ref_comp_sample(&c, 24, -10, -640, 1, 0);
+  ref_comp_bank(&c, 26, 1);
+  check("hand-over request at once", get(&c, "bank"), 1);
+  check("hand-over request no reinit", get(&c, "reinit"), 0);
+  check("hand-over preset stands", get(&c, "state_i"), -114532352);
+  ref_comp_duty(&c, 40);
+  ref_comp_bank(&c, 41, 0);
+  check("closed ramp request waits", get(&c, "bank_pending"), 1);
+  check("closed ramp bank kept", get(&c, "bank"), 1);
+
+  // re-initialization at the last closed-ramp update takes the release u':
+  // um = rnd(320 * 2863312, 16) = 13981, Pdc = 0, I' = 13981 << 12, P = 0
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &kb);
+  comp_force(&c, REF_LOOP_SS_CLOSED, 0);
+  c.tgt   = 50;
+  c.tstep = 94;
+  ref_comp_bank(&c, 1, 0);
+  ref_comp_sample(&c, 24, 5, 0, 1, 0);
+  check("last reinit state", get(&c, "state"), REF_LOOP_CLOSED);
+  check("last reinit release", get(&c, "release"), 1);
+  check("last reinit", get(&c, "reinit"), 1);
+  check("last reinit u'", get(&c, "u_after"), 13981);
+  check("last reinit I", get(&c, "state_i"), 13981 * 4096);
+  check("last reinit P", get(&c, "state_p1"), 0);
+
+  // a high update limits I' to the released I, which equals Ir here
+  comp_start(&c, 4000, 64);
+  ref_comp_commit(&c, 0, 0, &kn);
+  comp_force(&c, REF_LOOP_SS_CLOSED, 0);
+  c.tgt   = 50;
+  c.tstep = 94;
+  ref_comp_bank(&c, 1, 0);
+  ref_comp_sample(&c, 24, 5, 0, 1, 0);
+  check("high last duty", get(&c, "duty"), 4000);
+  check("high last I", get(&c, "state_i"), 13981 * 4096);
+  check("high last P", get(&c, "state_p1"), 0);
+
+  // a request during the last closed-ramp update waits for the first CLOSED one
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &kb);
+  comp_force(&c, REF_LOOP_SS_CLOSED, 0);
+  c.tstep = 94;
+  ref_comp_sample(&c, 24, 0, 0, 1, 0);
+  ref_comp_bank(&c, 30, 0);
+  check("last update request waits", get(&c, "bank_pending"), 1);
+  ref_comp_duty(&c, 40);
+  ref_comp_sample(&c, 48, 0, -100, 1, 0);
+  check("first closed reinit", get(&c, "reinit"), 1);
+  check("first closed P", get(&c, "state_p1"), 25600);
 }
 
 // =============================================================================
@@ -427,8 +950,16 @@ int main(void)
   test_divider();
   test_dpwm();
   test_phase();
-  test_comp_soft_start();
-  test_comp_fast_droop_bank();
+  test_comp_open_ramp();
+  test_comp_full_ramp();
+  test_comp_positive_handover();
+  test_comp_closed_ramp();
+  test_comp_freeze();
+  test_comp_fast_droop();
+  test_comp_rv();
+  test_comp_rail_stop();
+  test_comp_banks();
+  test_comp_bank_soft_start();
   test_plant();
   printf("%ld passed, %ld failed\n", passed, failed);
   return failed != 0;

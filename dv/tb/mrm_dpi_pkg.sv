@@ -78,6 +78,7 @@ package mrm_dpi_pkg;
     input int itot,
     input int n8
   );
+  import "DPI-C" function int mrm_ref_rcp(input int vref);
   import "DPI-C" function int mrm_ref_slot_offset(
     input int j,
     input int period,
@@ -102,6 +103,8 @@ package mrm_dpi_pkg;
     input int duty_min,
     input int duty_max,
     input int ss_step,
+    input int vref,
+    input int skip_en,
     input int fp_entry,
     input int fp_exit,
     input int fp_slope,
@@ -113,8 +116,10 @@ package mrm_dpi_pkg;
     input longint cycle,
     input int err_raw,
     input int err_filt,
-    input int phases_ready
+    input int phases_ready,
+    input int trunc
   );
+  import "DPI-C" function void mrm_ref_comp_duty(input longint cycle);
   import "DPI-C" function void mrm_ref_comp_rail(
     input longint cycle,
     input int rail_run
@@ -124,6 +129,12 @@ package mrm_dpi_pkg;
     input int ff_valid,
     input int ff,
     input int ff_stale
+  );
+  import "DPI-C" function void mrm_ref_comp_rv(
+    input longint cycle,
+    input int rv_valid,
+    input int rv,
+    input int rv_ok
   );
   import "DPI-C" function void mrm_ref_comp_itot(
     input longint cycle,
@@ -197,6 +208,17 @@ package mrm_dpi_pkg;
     input int a1,
     input int a2
   );
+  import "DPI-C" function void mrm_twin_state(
+    input longint integ,
+    input longint p1,
+    input longint p2,
+    input longint e1,
+    input longint e2
+  );
   import "DPI-C" function real mrm_twin_update(input real e);
+  import "DPI-C" function real mrm_twin_duty(
+    input real u,
+    input int  ff
+  );
 
 endpackage
