@@ -602,6 +602,13 @@ int64_t ref_comp_get(const ref_comp_t *c, const char *name, int *found)
     {"state_p2", c->p2},
     {"state_e1", c->e1},
     {"state_e2", c->e2},
+    {"ki", c->bank[c->active].ki},
+    {"b0", c->bank[c->active].b0},
+    {"b1", c->bank[c->active].b1},
+    {"b2", c->bank[c->active].b2},
+    {"a1", c->bank[c->active].a1},
+    {"a2", c->bank[c->active].a2},
+    {"g", c->bank[c->active].g},
     {"droop_held", c->droop_count > 0
                        ? c->droop_next[(c->droop_head + c->droop_count - 1) % REF_DROOP_QUEUE]
                        : c->droop},

@@ -56,6 +56,9 @@ module mrm_top_checker
     input logic                                     ff_stale,
     input logic                                     share_valid,
     input share_t                                   share,
+    input logic                                     rv_valid,
+    input rv_t                                      rv,
+    input logic                                     rv_ok,
     // Phase manager
     input logic        [     NPH-1:0]               switching,
     input logic        [     NPH-1:0][PH_IDX_W-1:0] slot,
@@ -70,6 +73,7 @@ module mrm_top_checker
     input logic        [     NPH-1:0]               period_start,
     input logic                                     wrap,
     input logic        [     NPH-1:0]               truncate,
+    input logic        [     NPH-1:0]               truncated,
     input logic        [     NPH-1:0]               oc_hold,
     input logic        [     NPH-1:0]               drive_ok,
     input logic        [     NPH-1:0]               force_low,
@@ -86,6 +90,8 @@ module mrm_top_checker
   localparam int NCAND = 4;
   localparam int S24_MAX = 8388607;
   localparam int S24_MIN = -8388608;
+  localparam longint P_MAX = 64'sd2147483647;
+  localparam longint P_MIN = -64'sd2147483648;
   localparam int Q22_ONE = 4194304;
 
   // ---------------------------------------------------------------------------
@@ -129,6 +135,7 @@ module mrm_top_checker
     int     ss_skip;
     int     closed;
     int     aborted;
+    longint stop_cycle;
   } update_t;
 
   update_t            update_q       [$];
@@ -136,9 +143,10 @@ module mrm_top_checker
   longint             verr_port_q    [$];
   int                 verr_data_q    [$];
 
-  logic    [8*32-1:0] comp_cfg_r;
+  logic   [10*32-1:0] comp_cfg_r;
   bank_t              bank_r;
   logic               rail_run_r;
+  logic               rv_ok_r;
   logic               ff_stale_r;
   logic               fast_model_r;
   longint             fast_due_r;
@@ -153,11 +161,13 @@ module mrm_top_checker
   logic               lat_pending_r;
   int                 lat_age_r;
 
-  function automatic logic [8*32-1:0] comp_cfg_word();
+  function automatic logic [10*32-1:0] comp_cfg_word();
     return {
       32'(cfg.duty_min),
       32'(cfg.duty_max),
       32'(cfg.ss_step),
+      32'(cfg.vref),
+      32'(cfg.skip_en),
       32'(cfg.fp_entry),
       32'(signed'(cfg.fp_exit)),
       32'(cfg.fp_slope),
@@ -167,10 +177,45 @@ module mrm_top_checker
   endfunction
 
   task automatic push_comp_cfg();
-    mrm_ref_comp_cfg(int'(cfg.duty_min), int'(cfg.duty_max), int'(cfg.ss_step), int'(cfg.fp_entry),
-                     int'(signed'(cfg.fp_exit)), int'(cfg.fp_slope), int'(cfg.slope_en),
-                     int'(cfg.fp_max_on), int'(cfg.fp_holdoff));
+    mrm_ref_comp_cfg(int'(cfg.duty_min), int'(cfg.duty_max), int'(cfg.ss_step), int'(cfg.vref),
+                     int'(cfg.skip_en), int'(cfg.fp_entry), int'(signed'(cfg.fp_exit)),
+                     int'(cfg.fp_slope), int'(cfg.slope_en), int'(cfg.fp_max_on),
+                     int'(cfg.fp_holdoff));
   endtask
+
+  function automatic bit closed_state(input loop_state_e state);
+    return state == LOOP_CLOSED || state == LOOP_SS_CLOSED;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Truncation run flags of protection and the flag of each accepted sample
+  // ---------------------------------------------------------------------------
+  // A truncation in the cycle of a period start counts for the period that
+  // ends there and for the one that starts, and leaving the switching set
+  // clears a flag even in a cycle with a truncation.
+  logic [NPH-1:0] trunc_run_r;
+  logic [NPH-1:0] trunc_seen_r;
+  int unsigned    trunc_updates = 0;
+
+  function automatic bit trunc_flag_now();
+    return (trunc_run_r | truncated) != '0;
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (in_reset()) begin
+      trunc_run_r  <= '0;
+      trunc_seen_r <= '0;
+    end else begin
+      for (int p = 0; p < NPH; p++) begin
+        logic seen;
+        seen = trunc_seen_r[p] || truncated[p];
+        if (!switching[p]) trunc_run_r[p] <= 1'b0;
+        else if (truncated[p]) trunc_run_r[p] <= 1'b1;
+        else if (period_start[p] && !seen) trunc_run_r[p] <= 1'b0;
+        trunc_seen_r[p] <= period_start[p] ? truncated[p] : seen;
+      end
+    end
+  end
 
   always @(posedge i_clk) bank_r <= bank;
 
@@ -191,6 +236,7 @@ module mrm_top_checker
       verr_port_q.delete();
       verr_data_q.delete();
       rail_run_r     <= 1'b0;
+      rv_ok_r        <= 1'b0;
       ff_stale_r     <= 1'b1;
       fast_model_r   <= 1'b0;
       fast_due_r     <= -1;
@@ -205,6 +251,12 @@ module mrm_top_checker
       if (comp_cfg_word() != comp_cfg_r) begin
         push_comp_cfg();
         comp_cfg_r <= comp_cfg_word();
+      end
+
+      // Reciprocal: its valid counts in this cycle, a new RV from the next
+      if (rv_valid || rv_ok != rv_ok_r) begin
+        mrm_ref_comp_rv(c, int'(rv_valid), int'(rv), int'(rv_ok));
+        rv_ok_r <= rv_ok;
       end
 
       // Error sample, one cycle after the port strobe
@@ -236,8 +288,10 @@ module mrm_top_checker
 
         check(int'(drop_count) == drops_exp_r, $sformatf(
               "DROP_COUNT %0d, expected %0d", drop_count, drops_exp_r));
-        accepted = mrm_ref_comp_sample(c, int'(err_raw), int'(err_filt), int'(phases_ready));
+        accepted = mrm_ref_comp_sample(c, int'(err_raw), int'(err_filt), int'(phases_ready),
+                                       int'(trunc_flag_now()));
         if (accepted != 0) begin
+          if (trunc_flag_now()) trunc_updates++;
           upd.port_cycle = port_cycle;
           upd.duty       = int'(mrm_ref_comp_get("duty"));
           upd.e          = int'(mrm_ref_comp_get("e"));
@@ -248,14 +302,15 @@ module mrm_top_checker
           upd.ss_skip    = int'(mrm_ref_comp_get("ss_skip"));
           upd.closed     = (loop_state_e'(last_state) == LOOP_CLOSED) ? 1 : 0;
           upd.aborted    = 0;
+          upd.stop_cycle = -1;
           last_state     = upd.state;
           update_q.push_back(upd);
           e_q.push_back(upd);
           if (mrm_ref_comp_get(
                   "p"
-              ) == longint'(S24_MAX) || mrm_ref_comp_get(
+              ) == longint'(P_MAX) || mrm_ref_comp_get(
                   "p"
-              ) == longint'(S24_MIN))
+              ) == longint'(P_MIN))
             p_sat_hits++;
           if (upd.fast != 0 && !fast_model_r) begin
             fast_rises++;
@@ -275,12 +330,18 @@ module mrm_top_checker
         verr_data_q.push_back(int'(i_verr_data));
       end
 
+      // An update shows its change of state with its duty, before any request of this cycle
+      if (duty_valid) mrm_ref_comp_duty(c);
+
       // Rail, feedforward, total current, bank and commit events
       if (rail_run != rail_run_r) begin
         mrm_ref_comp_rail(c, int'(rail_run));
         rail_run_r <= rail_run;
         if (!rail_run) begin
-          foreach (update_q[k]) update_q[k].aborted = 1;
+          foreach (update_q[k]) begin
+            update_q[k].aborted    = 1;
+            update_q[k].stop_cycle = c;
+          end
           foreach (e_q[k]) e_q[k].aborted = 1;
           fast_model_r <= 1'b0;
           fast_due_r   <= -1;
@@ -296,7 +357,7 @@ module mrm_top_checker
         droop_exp_r <= mrm_ref_droop(int'(itot), int'(cfg.rll), int'(cfg.ll_en));
         droop_due_r <= c + LAT_DROOP + SAMPLE_SPACING + 16 + LAT_DUTY_MAX;
       end
-      if (bank_change || (bank != bank_r && loop_state != LOOP_CLOSED)) begin
+      if (bank_change || (bank != bank_r && !closed_state(loop_state))) begin
         mrm_ref_comp_bank(c, int'(bank));
         bank_events++;
       end
@@ -344,6 +405,11 @@ module mrm_top_checker
           lat = int'(c - upd.port_cycle) + 1;
           if (lat < lat_duty_min) lat_duty_min = lat;
           if (lat > lat_duty_max) lat_duty_max = lat;
+          // A rail stop strictly inside the update leaves D = 0
+          if (upd.aborted != 0 && upd.stop_cycle > upd.port_cycle + 1 && upd.stop_cycle < c) begin
+            updates_checked++;
+            check(int'(duty) == 0, $sformatf("duty %0d after a rail stop, expected 0", int'(duty)));
+          end
           if (upd.aborted == 0) begin
             updates_checked++;
             check(int'(duty) == upd.duty, $sformatf(

@@ -32,6 +32,11 @@ module tb_comp;
   logic               ff_valid;
   ff_t                ff;
   logic               ff_stale;
+  logic               rv_valid;
+  rv_t                rv;
+  logic               rv_ok;
+  logic               trunc_flag;
+  logic               accept;
   logic               rail_run;
   logic               phases_ready;
   bank_t              bank;
@@ -66,8 +71,13 @@ module tb_comp;
       .i_ff_valid        (ff_valid),
       .i_ff              (ff),
       .i_ff_stale        (ff_stale),
+      .i_rv_valid        (rv_valid),
+      .i_rv              (rv),
+      .i_rv_ok           (rv_ok),
       .i_rail_run        (rail_run),
       .i_phases_ready    (phases_ready),
+      .i_trunc_flag      (trunc_flag),
+      .o_accept          (accept),
       .i_bank            (bank),
       .i_bank_change     (bank_change),
       .i_coef_commit     (coef_commit),
@@ -97,7 +107,6 @@ module tb_comp;
     longint droop;
     longint u;
     longint i_law;
-    longint i_after;
     longint fast;
     longint ss_skip;
     longint pending;
@@ -106,11 +115,19 @@ module tb_comp;
     bit     fast_rise;
     bit     droop_checked;
     bit     disturbed;
+    longint stop_cycle;
+    bit     twin;
+    real    twin_u;
+    real    twin_d;
   } update_t;
 
   update_t       duty_queue      [$];
   update_t       e_queue         [$];
   update_t       settle_queue    [$];
+  update_t       duty_hold;
+  longint        duty_hold_value;
+  longint        duty_hold_cycle;
+  bit            duty_hold_valid;
 
   longint        cycle;
   longint        passed;
@@ -132,17 +149,33 @@ module tb_comp;
   bit            outstanding;
   bit            twin_phase;
   real           twin_max;
+  real           twin_u_max;
   longint        twin_umax;
+  longint        twin_frozen;
   bit            trace;
   longint        seen_reinit;
   longint        seen_fast;
   longint        seen_close;
   longint        seen_stop;
   longint        seen_sat;
-  longint        seen_state      [4];
+  longint        seen_state      [8];
+  longint        seen_handover;
+  longint        seen_release;
+  longint        seen_trunc;
+  longint        seen_rv_lost;
+  longint        accepts_seen;
+  bit            trunc_hold;
+  int            trunc_percent;
+  logic  [145:0] cfg_sent;
   bit      [2:0] request_mask;
   longint        twin_over;
   longint        twin_count;
+
+  // accept strobes of the unit, counted against the model at the end
+  always @(posedge clk) begin
+    if (!rst_n) accepts_seen <= 0;
+    else if (accept) accepts_seen <= accepts_seen + 1;
+  end
 
   function automatic void check(string what, longint seen, longint expected);
     if (seen == expected) begin
@@ -175,15 +208,41 @@ module tb_comp;
     err_valid   = 1'b0;
     itot_valid  = 1'b0;
     ff_valid    = 1'b0;
+    rv_valid    = 1'b0;
+    trunc_flag  = trunc_hold;
     bank_change = 1'b0;
     coef_commit = 1'b0;
     drop_clr    = 1'b0;
   endtask
 
+  function automatic logic [145:0] cfg_word();
+    return {
+      cfg.duty_min,
+      cfg.duty_max,
+      cfg.ss_step,
+      cfg.vref,
+      cfg.fp_entry,
+      cfg.fp_exit,
+      cfg.fp_slope,
+      cfg.fp_max_on,
+      cfg.fp_holdoff,
+      cfg.slope_en,
+      cfg.skip_en
+    };
+  endfunction
+
   task automatic send_cfg();
-    mrm_ref_comp_cfg(int'(cfg.duty_min), int'(cfg.duty_max), int'(cfg.ss_step), int'(cfg.fp_entry),
-                     int'(cfg.fp_exit), int'(cfg.fp_slope), int'(cfg.slope_en), int'(cfg.fp_max_on),
-                     int'(cfg.fp_holdoff));
+    mrm_ref_comp_cfg(int'(cfg.duty_min), int'(cfg.duty_max), int'(cfg.ss_step), int'(cfg.vref),
+                     int'(cfg.skip_en), int'(cfg.fp_entry), int'(cfg.fp_exit), int'(cfg.fp_slope),
+                     int'(cfg.slope_en), int'(cfg.fp_max_on), int'(cfg.fp_holdoff));
+    cfg_sent = cfg_word();
+  endtask
+
+  // Reciprocal of the present VREF, as the divider client gives it
+  task automatic send_rv(bit ok);
+    rv_valid = 1'b1;
+    rv       = rv_t'(mrm_ref_rcp(int'(cfg.vref)));
+    rv_ok    = ok;
   endtask
 
   task automatic random_cfg();
@@ -198,6 +257,9 @@ module tb_comp;
     cfg.fp_holdoff = 16'(range(0, 6));
     cfg.rll        = 16'(range(0, 3000));
     cfg.ll_en      = chance(60);
+    cfg.skip_en    = chance(40);
+    cfg.vref       = chance(5) ? 16'(range(0, 1700)) : 16'(range(1700, 12800));
+    trunc_percent  = chance(30) ? 0 : range(5, 60);
   endtask
 
   // Designed banks for every phase count, or small random banks
@@ -240,21 +302,30 @@ module tb_comp;
     int      state_prev;
     longint  fast_before;
     longint  pending_before;
+    bit      trunc;
+
+    // the duty of an update shows its state before any request of the cycle
+    if (duty_valid) mrm_ref_comp_duty(cycle);
+    mrm_ref_comp_rv(cycle, int'(rv_valid), int'(rv), int'(rv_ok));
+    if (cfg_word() != cfg_sent) send_cfg();
 
     state_prev     = int'(mrm_ref_comp_get("state"));
     fast_before    = mrm_ref_comp_get("fast");
     pending_before = mrm_ref_comp_get("pending");
     if (err_valid) begin
       last_sample = cycle;
-      accepted = mrm_ref_comp_sample(cycle, int'(err_raw), int'(err_filt), int'(phases_ready));
+      trunc = chance(trunc_percent);
+      accepted = mrm_ref_comp_sample(cycle, int'(err_raw), int'(err_filt), int'(phases_ready),
+                                     int'(trunc));
       if (accepted != 0) begin
+        // protection registers T in the accept cycle and shows it from the next
+        trunc_hold      = trunc;
         u.cycle         = cycle;
         u.duty          = mrm_ref_comp_get("duty");
         u.e             = mrm_ref_comp_get("e");
         u.droop         = mrm_ref_comp_get("droop");
         u.u             = mrm_ref_comp_get("u");
         u.i_law         = mrm_ref_comp_get("i");
-        u.i_after       = mrm_ref_comp_get("i_after");
         u.fast          = mrm_ref_comp_get("fast");
         u.ss_skip       = mrm_ref_comp_get("ss_skip");
         u.pending       = mrm_ref_comp_get("pending");
@@ -263,19 +334,24 @@ module tb_comp;
         u.fast_rise     = u.fast != 0 && fast_before == 0;
         u.droop_checked = cycle - last_itot > 4;
         u.disturbed     = 1'b0;
+        u.stop_cycle    = -1;
+        u.twin          = 1'b0;
+        if (twin_phase) twin_update(u);
         duty_queue.push_back(u);
         e_queue.push_back(u);
         settle_queue.push_back(u);
         last_accept = cycle;
         if (pending_before != 0 && u.pending == 0) pending_clear = cycle + SETTLE;
         seen_reinit += mrm_ref_comp_get("reinit");
+        seen_handover += mrm_ref_comp_get("handover");
+        seen_release += mrm_ref_comp_get("release");
         seen_fast += longint'(u.fast_rise);
-        seen_close += longint'(u.state_before == LOOP_SS && u.state_after == LOOP_CLOSED);
+        seen_close += longint'(u.state_before == LOOP_SS_CLOSED && u.state_after == LOOP_CLOSED);
+        seen_trunc += longint'(trunc && u.state_before inside {LOOP_SS_CLOSED, LOOP_CLOSED});
         seen_sat += longint'(u.u == 8388607 || u.u == -8388608);
         seen_state[u.state_before]++;
         state_before = state_prev;
         outstanding  = 1'b1;
-        if (twin_phase) twin_compare(u);
       end
     end
     mrm_ref_comp_rail(cycle, int'(rail_run));
@@ -302,6 +378,8 @@ module tb_comp;
       last_rail_stop = cycle;
       state_before   = LOOP_OFF;
       foreach (settle_queue[n]) settle_queue[n].disturbed = 1'b1;
+      foreach (duty_queue[n]) if (duty_queue[n].stop_cycle < 0) duty_queue[n].stop_cycle = cycle;
+      if (duty_hold_valid && duty_hold.stop_cycle < 0) duty_hold.stop_cycle = cycle;
       if (outstanding && cycle - last_accept <= DUTY_LATENCY) seen_stop++;
     end
 
@@ -312,9 +390,27 @@ module tb_comp;
   // ---------------------------------------------------------------------------
   // Output checks for this cycle
   // ---------------------------------------------------------------------------
+  // A rail stop inside the update gives D = 0, and at its two edges either duty may come
+  task automatic check_duty(update_t u, longint value, longint at);
+    if (u.stop_cycle > u.cycle && u.stop_cycle < at) begin
+      check("duty after a rail stop", value, 0);
+    end else if (u.stop_cycle == u.cycle || u.stop_cycle == at) begin
+      check_true("duty at a rail stop", value == u.duty || value == 0);
+    end else begin
+      check("duty", value, u.duty);
+    end
+    if (u.twin) twin_duty_error(u, value);
+  endtask
+
   task automatic check_outputs();
     longint model_state;
     bit     drop_ok;
+
+    // duty of the previous cycle, now that a rail stop in that cycle is known
+    if (duty_hold_valid) begin
+      check_duty(duty_hold, duty_hold_value, duty_hold_cycle);
+      duty_hold_valid = 1'b0;
+    end
 
     // duty and its latency
     while (duty_queue.size() > 0 && cycle - duty_queue[0].cycle > DUTY_LATENCY) begin
@@ -326,9 +422,12 @@ module tb_comp;
         check("duty_valid without an accepted sample", 1, 0);
       end else begin
         update_t u = duty_queue.pop_front();
-        check("duty", longint'(duty), u.duty);
         check_true("duty latency", cycle - u.cycle <= DUTY_LATENCY);
-        outstanding = 1'b0;
+        duty_hold       = u;
+        duty_hold_value = longint'(duty);
+        duty_hold_cycle = cycle;
+        duty_hold_valid = 1'b1;
+        outstanding     = 1'b0;
       end
     end
 
@@ -357,13 +456,13 @@ module tb_comp;
       update_t u = settle_queue.pop_front();
       if (trace) begin
         $display("trace %0d: state %0d->%0d e %0d u %0d/%0d i %0d/%0d fast %0d/%0d skip %0d/%0d%s",
-                 u.cycle, u.state_before, u.state_after, u.e, u.u, u_value, u.i_after, integ,
+                 u.cycle, u.state_before, u.state_after, u.e, u.u, u_value, u.i_law, integ,
                  u.fast, fast, u.ss_skip, ss_skip, u.disturbed ? " disturbed" : "");
       end
       if (!u.disturbed) begin
         check("u", longint'(u_value), u.u);
-        // the integrator may show the re-initialized value or the one the law gave
-        check_true("integrator", longint'(integ) == u.i_after || longint'(integ) == u.i_law);
+        check("integrator", longint'(integ), u.i_law);
+        if (u.twin) twin_u_error(u, u_value);
         check("fast", longint'(fast), u.fast);
         check("ss_skip", longint'(ss_skip), u.ss_skip);
         if (u.droop_checked && cycle - last_itot > SETTLE + 4) begin
@@ -393,31 +492,48 @@ module tb_comp;
   // ---------------------------------------------------------------------------
   // Real-valued twin over the unsaturated run
   // ---------------------------------------------------------------------------
-  // The compensator output is the duty command, so the twin's u is carried
-  // through D = FF x (1 + u) and compared in duty LSB. The drift of u itself is
-  // reported, in u LSB, for information.
+  // The twin runs on the model's e at each closed update and is compared with
+  // the unit's own u and duty once they come out.
   localparam longint TWIN_FF = longint'(1) << 20;
 
-  real twin_u;
-  real twin_u_drift;
+  task automatic twin_reload();
+    mrm_twin_load(int'(mrm_ref_comp_get("ki")), int'(mrm_ref_comp_get("b0")),
+                  int'(mrm_ref_comp_get("b1")), int'(mrm_ref_comp_get("b2")),
+                  int'(mrm_ref_comp_get("a1")), int'(mrm_ref_comp_get("a2")));
+    mrm_twin_state(mrm_ref_comp_get("state_i"), mrm_ref_comp_get("state_p1"),
+                   mrm_ref_comp_get("state_p2"), mrm_ref_comp_get("state_e1"),
+                   mrm_ref_comp_get("state_e2"));
+  endtask
 
-  task automatic twin_compare(update_t u);
-    real error;
-    real twin_duty;
-    twin_u = mrm_twin_update(real'(u.e));
-    if (u.state_before == LOOP_CLOSED) begin
-      twin_duty = real'(TWIN_FF) / 256.0 * (1.0 + twin_u / 4194304.0);
-      error = real'(u.duty) - twin_duty;
-      if (error < 0) error = -error;
-      if (error > twin_max) twin_max = error;
-      if (error > TWIN_TOL) twin_over++;
-      error = real'(u.u) - twin_u;
-      if (error < 0) error = -error;
-      if (error > twin_u_drift) twin_u_drift = error;
-      if (u.u > twin_umax) twin_umax = u.u;
-      if (-u.u > twin_umax) twin_umax = -u.u;
-      twin_count++;
-    end
+  task automatic twin_update(ref update_t u);
+    real twin_u;
+    if (u.state_before != LOOP_CLOSED) return;
+    twin_u   = mrm_twin_update(real'(u.e));
+    u.twin   = 1'b1;
+    u.twin_u = twin_u;
+    u.twin_d = mrm_twin_duty(twin_u, int'(TWIN_FF));
+    if (mrm_ref_comp_get("high") != 0 || mrm_ref_comp_get("low") != 0 ||
+        mrm_ref_comp_get("fast") != 0 || mrm_ref_comp_get("trunc") != 0 ||
+        mrm_ref_comp_get("p") == 64'sd2147483647 || mrm_ref_comp_get("p") == -64'sd2147483648)
+      twin_frozen++;
+    if (u.u > twin_umax) twin_umax = u.u;
+    if (-u.u > twin_umax) twin_umax = -u.u;
+    twin_count++;
+    if (mrm_ref_comp_get("reinit") != 0 || mrm_ref_comp_get("release") != 0) twin_reload();
+  endtask
+
+  task automatic twin_duty_error(update_t u, longint value);
+    real error = real'(value) - u.twin_d;
+    if (error < 0) error = -error;
+    if (error > twin_max) twin_max = error;
+    if (error > TWIN_TOL) twin_over++;
+  endtask
+
+  task automatic twin_u_error(update_t u, ufix_t value);
+    real error = real'(longint'(value)) - u.twin_u;
+    if (error < 0) error = -error;
+    if (error > twin_u_max) twin_u_max = error;
+    if (error > TWIN_TOL) twin_over++;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -470,6 +586,8 @@ module tb_comp;
     if (cycle >= next_sample) begin
       err_valid = 1'b1;
       err_raw   = verr_t'(range(-40, 40));
+      if (chance(15)) err_raw = chance(50) ? -10'sd512 : 10'sd511;
+      if (chance(5)) err_raw = verr_t'(range(-512, 511));
       err_filt  = chance(50) ? verrf_t'(signed'(err_raw) * 64) : verrf_t'(range(-5000, 5000));
       if (chance(3)) err_filt = verrf_t'(range(-32768, 32767));
       if (model_state == LOOP_CLOSED && cycle - last_itot > 4 && chance(15)) boundary_sample();
@@ -493,11 +611,23 @@ module tb_comp;
 
     if (chance(2) && !near_sample) phases_ready = chance(80);
 
-    // Requests avoid only the update that closes the loop, whose switch time is free
-    if (allow_requests &&
-        ((model_state == LOOP_CLOSED && !(outstanding && state_before != LOOP_CLOSED &&
-                                          cycle - last_accept <= SETTLE)) ||
-         (model_state != LOOP_CLOSED && !err_valid && cycle - last_accept > SETTLE))) begin
+    // Reciprocal results and its valid flag change away from samples
+    if (!near_sample && chance(1)) begin
+      send_rv(chance(85));
+    end else if (rv_ok && !near_sample && $urandom_range(1999) == 0) begin
+      rv_ok = 1'b0;
+      seen_rv_lost++;
+    end
+
+    // Limits and diode emulation written in the accept cycle or just after it
+    if (allow_close && (err_valid || cycle - last_sample <= 3) && chance(3)) begin
+      cfg.duty_min = chance(60) ? 16'd0 : 16'(range(0, 3000));
+      cfg.duty_max = chance(20) ? 16'hFFFF : 16'(range(3000, 20000));
+      cfg.skip_en  = chance(50);
+    end
+
+    // Requests land anywhere, the hand-over and the last closed-ramp update included
+    if (allow_requests) begin
       if (request_mask[0] && chance(1)) begin
         bank_change = 1'b1;
         bank        = bank_t'($urandom_range(3));
@@ -595,10 +725,13 @@ module tb_comp;
         cfg.ss_step     = 16'hFFFF;
         cfg.fp_entry    = 16'hFFFF;
         cfg.slope_en    = 1'b0;
+        cfg.vref        = RST_VREF;
         cfg.coef_shadow = designed[$urandom_range(7)];
+        trunc_percent   = 0;
         send_cfg();
       end
       if (n == 42) begin
+        send_rv(1'b1);
         coef_commit      = 1'b1;
         coef_commit_bank = bank;
         ff_valid         = 1'b1;
@@ -626,8 +759,7 @@ module tb_comp;
     end
 
     mrm_twin_reset();
-    mrm_twin_load(int'(cfg.coef_shadow.ki), int'(cfg.coef_shadow.b0), int'(cfg.coef_shadow.b1),
-                  int'(cfg.coef_shadow.b2), int'(cfg.coef_shadow.a1), int'(cfg.coef_shadow.a2));
+    twin_reload();
     twin_phase = 1'b1;
     start = mrm_ref_comp_get("updates");
     while (mrm_ref_comp_get(
@@ -646,11 +778,14 @@ module tb_comp;
     end
     twin_phase = 1'b0;
 
-    $display("twin: %0d closed updates, max |u| %0d, max |D - twin| %0.3f duty LSB, %0d above %0d LSB, max |u - twin| %0.1f u LSB",
-             twin_count, twin_umax, twin_max, twin_over, TWIN_TOL, twin_u_drift);
+    $display("twin: %0d closed updates, max |u| %0d, %0d saturated or frozen", twin_count,
+             twin_umax, twin_frozen);
+    $display("twin: largest |u - u_twin| %0.3f LSB of Q2.22, largest |D - D_twin| %0.3f LSB of Q0.16, %0d above %0d LSB",
+             twin_u_max, twin_max, twin_over, TWIN_TOL);
     check_true("u stays unsaturated over the twin run", twin_umax < (1 << 22));
-    check_true("duty within 2 LSB of the twin over the run",
-               twin_count >= updates && twin_max <= TWIN_TOL);
+    check("updates saturated or frozen in the twin run", twin_frozen, 0);
+    check_true("u and duty within 2 LSB of the twin over the run",
+               twin_count >= updates && twin_u_max <= TWIN_TOL && twin_max <= TWIN_TOL);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -665,12 +800,17 @@ module tb_comp;
     cfg.fp_max_on    = RST_FP_MAX_ON;
     cfg.fp_holdoff   = RST_FP_HOLDOFF;
     cfg.fp_exit      = RST_FP_EXIT;
+    cfg.vref         = RST_VREF;
     rst_n            = 1'b0;
     err_raw          = '0;
     err_filt         = '0;
     itot             = '0;
     ff               = '0;
     ff_stale         = 1'b1;
+    rv               = '0;
+    rv_ok            = 1'b0;
+    trunc_hold       = 1'b0;
+    trunc_percent    = 20;
     rail_run         = 1'b0;
     phases_ready     = 1'b1;
     bank             = '0;
@@ -695,11 +835,17 @@ module tb_comp;
     seen_close     = 0;
     seen_stop      = 0;
     seen_sat       = 0;
-    seen_state     = '{0, 0, 0, 0};
+    seen_state     = '{0, 0, 0, 0, 0, 0, 0, 0};
+    seen_handover  = 0;
+    seen_release   = 0;
+    seen_trunc     = 0;
+    seen_rv_lost   = 0;
+    duty_hold_valid = 1'b0;
     outstanding    = 1'b0;
     twin_phase     = 1'b0;
     twin_max       = 0.0;
-    twin_u_drift   = 0.0;
+    twin_u_max     = 0.0;
+    twin_frozen    = 0;
     twin_over      = 0;
     twin_count     = 0;
     next_sample    = 40;
@@ -730,7 +876,10 @@ module tb_comp;
     drop_base    = 0;
     drop_history = '{0, 0, 0, 0};
     outstanding  = 1'b0;
+    duty_hold_valid = 1'b0;
     ff_stale     = 1'b1;
+    rv_ok        = 1'b0;
+    trunc_hold   = 1'b0;
     rail_run     = 1'b0;
     bank         = '0;
     @(posedge clk);
@@ -751,11 +900,15 @@ module tb_comp;
     end
     check("updates left without a duty", duty_queue.size(), 0);
 
-    $display("updates %0d (OFF %0d, WAIT %0d, SOFT_START %0d, CLOSED %0d), drops %0d",
-             mrm_ref_comp_get("updates"), seen_state[0], seen_state[1], seen_state[2],
-             seen_state[3], mrm_ref_comp_get("drops"));
-    $display("re-initializations %0d, fast entries %0d, loop closings %0d, u saturated %0d",
-             seen_reinit, seen_fast, seen_close, seen_sat);
+    check("accept strobes against the model", accepts_seen, mrm_ref_comp_get("updates"));
+    $display("updates %0d (OFF %0d, WAIT %0d, SS_OPEN %0d, SS_CLOSED %0d, CLOSED %0d), drops %0d",
+             mrm_ref_comp_get("updates"), seen_state[LOOP_OFF], seen_state[LOOP_WAIT],
+             seen_state[LOOP_SS], seen_state[LOOP_SS_CLOSED], seen_state[LOOP_CLOSED],
+             mrm_ref_comp_get("drops"));
+    $display("re-initializations %0d, fast entries %0d, u saturated %0d", seen_reinit, seen_fast,
+             seen_sat);
+    $display("hand-overs %0d, loop closings %0d, release presets %0d, closed updates with T %0d, RV losses %0d",
+             seen_handover, seen_close, seen_release, seen_trunc, seen_rv_lost);
     $display("rail stops during an update %0d", seen_stop);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "compensator unit bench failed");
