@@ -887,6 +887,59 @@ static void test_comp_bank_soft_start(void)
 }
 
 // =============================================================================
+// Compensator against its real-valued twin
+// =============================================================================
+static uint32_t twin_rng = 12345u;
+
+static int64_t twin_rand(int64_t lo, int64_t hi)
+{
+  twin_rng = twin_rng * 1664525u + 1013904223u;
+  return lo + (int64_t)((twin_rng >> 8) % (uint32_t)(hi - lo + 1));
+}
+
+// The banks of the comp bench's twin run, 100,000 closed updates each
+static void test_comp_twin(void)
+{
+  ref_comp_t c;
+  ref_twin_t t;
+  ref_coef_t k;
+  int        nphase, n, frozen;
+  double     u_worst = 0, d_worst = 0;
+
+  for (nphase = 1; nphase <= 8; nphase++) {
+    double u_max = 0, d_max = 0;
+
+    ref_design(nphase, nphase <= 4 ? 360 : 540, 12.0, &k);
+    comp_start(&c, 0xFFFF, 64);
+    ref_comp_commit(&c, 0, 0, &k);
+    comp_force(&c, REF_LOOP_CLOSED, 0);
+    ref_twin_reset(&t);
+    ref_twin_load(&t, &k);
+    ref_twin_state(&t, c.integ, c.p1, c.p2, c.e1, c.e2);
+    frozen = 0;
+    for (n = 0; n < 100000; n++) {
+      int64_t filt = twin_rand(-64, 64);
+      double  tu, err;
+
+      ref_comp_sample(&c, 24 * (n + 1), ref_asr(filt, 6), filt, 1, 0);
+      tu  = ref_twin_update(&t, (double)get(&c, "e"));
+      err = fabs((double)get(&c, "u") - tu);
+      if (err > u_max) u_max = err;
+      err = fabs((double)get(&c, "duty") - ref_twin_duty(tu, FF_16TH));
+      if (err > d_max) d_max = err;
+      frozen += get(&c, "high") || get(&c, "low") || get(&c, "fast");
+    }
+    printf("twin %d phases: largest |u - u_twin| %.3f LSB, |D - D_twin| %.3f LSB\n", nphase,
+           u_max, d_max);
+    check("twin run unfrozen", frozen, 0);
+    if (u_max > u_worst) u_worst = u_max;
+    if (d_max > d_worst) d_worst = d_max;
+  }
+  check("twin u within 2 LSB", u_worst <= 2.0, 1);
+  check("twin D within 2 LSB", d_worst <= 2.0, 1);
+}
+
+// =============================================================================
 // Plant
 // =============================================================================
 static void test_plant(void)
@@ -960,6 +1013,7 @@ int main(void)
   test_comp_rail_stop();
   test_comp_banks();
   test_comp_bank_soft_start();
+  test_comp_twin();
   test_plant();
   printf("%ld passed, %ld failed\n", passed, failed);
   return failed != 0;
