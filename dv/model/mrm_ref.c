@@ -194,6 +194,7 @@ void ref_comp_reset(ref_comp_t *c)
   c->cfg.fp_holdoff = 64;
   c->ff_stale       = 1;
   c->rv_due         = -1;
+  c->stop_cycle     = -1;
 }
 
 void ref_comp_cfg(ref_comp_t *c, const ref_comp_cfg_t *cfg)
@@ -392,8 +393,8 @@ static void closed_ramp_update(ref_comp_t *c, int64_t ed, int64_t um, int trunc)
 
   u = c->out_u;
   if (c->tgt == 0 && (e < 0 ? -e : e) <= 2 * c->tstep) {
-    if (!c->cfg.skip_en && !trunc) {
-      u        = max64(u, um);
+    if (!c->cfg.skip_en && !trunc && um > u) {
+      u        = um;
       c->integ = ref_sat(shl(u, 12) - shl(c->p1, 4), 36);
       c->out_release = 1;
     }
@@ -432,6 +433,7 @@ int ref_comp_sample(ref_comp_t *c, int64_t cycle, int64_t err_raw, int64_t err_f
   c->have_accept = 1;
   c->last_accept = cycle;
   c->in_flight   = 1;
+  c->stop_cycle  = -1;
   c->state_shown = c->state;
   c->updates++;
 
@@ -478,20 +480,25 @@ int ref_comp_sample(ref_comp_t *c, int64_t cycle, int64_t err_raw, int64_t err_f
   return 1;
 }
 
+// An update is interrupted when the loop is OFF in a cycle after its accept
+// cycle and before its duty, that is when the rail stopped two or more cycles
+// before the duty.
 void ref_comp_duty(ref_comp_t *c, int64_t cycle)
 {
-  (void)cycle;
-  c->in_flight = 0;
+  if (c->stop_cycle >= 0 && c->stop_cycle <= cycle - 2) {
+    c->out_duty    = 0;
+    c->out_aborted = 1;
+  }
+  c->stop_cycle = -1;
+  c->in_flight  = 0;
 }
 
 void ref_comp_rail(ref_comp_t *c, int64_t cycle, int rail_run)
 {
   if (!rail_run && c->state != REF_LOOP_OFF) {
-    // an update under way gives no duty and writes nothing, as OFF clears it all
-    if (c->in_flight && cycle - c->last_accept <= REF_DUTY_LATENCY) {
-      c->out_duty    = 0;
-      c->out_aborted = 1;
-    }
+    // OFF clears the state of an update under way, which keeps only its duty
+    // when it is given within a cycle of the stop
+    if (c->in_flight && cycle - c->last_accept <= REF_DUTY_LATENCY) c->stop_cycle = cycle;
     c->in_flight = 0;
     c->state     = REF_LOOP_OFF;
     c->ss_skip   = 0;

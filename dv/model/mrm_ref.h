@@ -107,6 +107,7 @@ typedef struct {
   int            state;
   int            state_shown;
   int            in_flight;
+  int64_t        stop_cycle;
   int            have_accept;
   int64_t        last_accept;
   int64_t        drops;

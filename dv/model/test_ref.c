@@ -502,6 +502,18 @@ static void test_comp_closed_ramp(void)
   check("skip no release", get(&c, "release"), 0);
   check("skip I kept", get(&c, "state_i"), -112418816);
 
+  // so does um at or below u: um = rnd(-640 * 2863312, 16) = -27962 < -27446
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k);
+  comp_force(&c, REF_LOOP_SS_CLOSED, -112418811);
+  c.tgt   = 76;
+  c.tstep = 94;
+  ref_comp_sample(&c, 24, -10, 0, 1, 0);
+  check("low um last state", get(&c, "state"), REF_LOOP_CLOSED);
+  check("low um u", get(&c, "u"), -27446);
+  check("low um no release", get(&c, "release"), 0);
+  check("low um I kept", get(&c, "state_i"), -112418811);
+
   // so does T, with a target already at zero
   comp_start(&c, 0x4000, 64);
   ref_comp_commit(&c, 0, 0, &k);
@@ -648,16 +660,25 @@ static void test_comp_rv(void)
   check("rcp overflow", ref_rcp(1638), -1);
   check("rcp zero", ref_rcp(0), -1);
 
-  // an RV strobed in the accept cycle is not yet used, its valid flag is
+  // the valid flag rises the cycle after the first RV, so its strobe cycle still waits
   comp_start(&c, 0xFFFF, 64);
   ref_comp_rail(&c, 0, 1);
   ref_comp_ff(&c, 0, 1, FF_16TH, 0);
-  ref_comp_rv(&c, 24, 1, RV_9600, 1);
+  ref_comp_rv(&c, 24, 1, RV_9600, 0);
   ref_comp_sample(&c, 24, -10, -640, 1, 0);
-  check("rv same cycle hand-over", get(&c, "handover"), 1);
-  check("rv same cycle um", get(&c, "um"), 0);
+  check("rv strobe cycle waits", get(&c, "state"), REF_LOOP_WAIT);
   ref_comp_rv(&c, 25, 0, 0, 1);
   check("rv next cycle", get(&c, "rv"), RV_9600);
+  ref_comp_sample(&c, 48, -10, -640, 1, 0);
+  check("rv hand-over", get(&c, "handover"), 1);
+  check("rv hand-over um", get(&c, "um"), -27962);
+
+  // a new RV strobed in the accept cycle is used from the next one
+  comp_start(&c, 0xFFFF, 64);
+  comp_ready(&c, 0);
+  ref_comp_rv(&c, 24, 1, 2 * RV_9600, 1);
+  ref_comp_sample(&c, 24, -10, -640, 1, 0);
+  check("older rv used", get(&c, "um"), -27962);
 }
 
 // =============================================================================
@@ -677,6 +698,7 @@ static void test_comp_rail_stop(void)
   check("before stop duty", get(&c, "duty"), 4096);
   ref_comp_bank(&c, 26, 1);
   ref_comp_rail(&c, 30, 0);
+  ref_comp_duty(&c, 40);
   check("stopped update duty", get(&c, "duty"), 0);
   check("stopped update", get(&c, "aborted"), 1);
   check("stopped state", get(&c, "state"), REF_LOOP_OFF);
@@ -695,6 +717,27 @@ static void test_comp_rail_stop(void)
   ref_comp_rail(&c, 41, 0);
   check("late stop duty", get(&c, "duty"), 4096);
   check("late stop", get(&c, "aborted"), 0);
+
+  // OFF from the duty cycle on does not interrupt: a stop one cycle before the duty
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k);
+  comp_force(&c, REF_LOOP_CLOSED, 409600);
+  ref_comp_sample(&c, 24, 0, -100, 1, 0);
+  ref_comp_rail(&c, 39, 0);
+  ref_comp_duty(&c, 40);
+  check("stop before the duty keeps it", get(&c, "duty"), 4096);
+  check("stop before the duty", get(&c, "aborted"), 0);
+  check("stop before the duty clears I", get(&c, "state_i"), 0);
+
+  // OFF in the cycle after the accept does: a stop in the accept cycle
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k);
+  comp_force(&c, REF_LOOP_CLOSED, 409600);
+  ref_comp_sample(&c, 24, 0, -100, 1, 0);
+  ref_comp_rail(&c, 24, 0);
+  ref_comp_duty(&c, 40);
+  check("stop in the accept cycle", get(&c, "aborted"), 1);
+  check("stop in the accept cycle duty", get(&c, "duty"), 0);
 
   // no duty call: an update is under way for at most 18 cycles
   comp_start(&c, 0x4000, 64);

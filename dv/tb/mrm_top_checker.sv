@@ -405,10 +405,14 @@ module mrm_top_checker
           lat = int'(c - upd.port_cycle) + 1;
           if (lat < lat_duty_min) lat_duty_min = lat;
           if (lat > lat_duty_max) lat_duty_max = lat;
-          // A rail stop strictly inside the update leaves D = 0
-          if (upd.aborted != 0 && upd.stop_cycle > upd.port_cycle + 1 && upd.stop_cycle < c) begin
+          // A rail stop from the accept cycle to two cycles before the duty gives D = 0
+          if (upd.aborted != 0) begin
             updates_checked++;
-            check(int'(duty) == 0, $sformatf("duty %0d after a rail stop, expected 0", int'(duty)));
+            if (upd.stop_cycle >= upd.port_cycle + 1 && upd.stop_cycle <= c - 2)
+              check(int'(duty) == 0, $sformatf("duty %0d after a rail stop, expected 0", int'(duty)));
+            else
+              check(int'(duty) == upd.duty, $sformatf(
+                    "duty %0d at a rail stop, model %0d", int'(duty), upd.duty));
           end
           if (upd.aborted == 0) begin
             updates_checked++;

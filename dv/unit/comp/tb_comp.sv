@@ -167,6 +167,8 @@ module tb_comp;
   bit            trunc_hold;
   int            trunc_percent;
   logic  [145:0] cfg_sent;
+  bit            rv_ok_next;
+  bit            rv_ok_due;
   bit      [2:0] request_mask;
   longint        twin_over;
   longint        twin_count;
@@ -210,6 +212,8 @@ module tb_comp;
     ff_valid    = 1'b0;
     rv_valid    = 1'b0;
     trunc_flag  = trunc_hold;
+    if (rv_ok_due) rv_ok = rv_ok_next;
+    rv_ok_due = 1'b0;
     bank_change = 1'b0;
     coef_commit = 1'b0;
     drop_clr    = 1'b0;
@@ -238,11 +242,13 @@ module tb_comp;
     cfg_sent = cfg_word();
   endtask
 
-  // Reciprocal of the present VREF, as the divider client gives it
+  // Reciprocal of the present VREF, as the divider client gives it, with its
+  // valid flag from the next cycle
   task automatic send_rv(bit ok);
-    rv_valid = 1'b1;
-    rv       = rv_t'(mrm_ref_rcp(int'(cfg.vref)));
-    rv_ok    = ok;
+    rv_valid   = 1'b1;
+    rv         = rv_t'(mrm_ref_rcp(int'(cfg.vref)));
+    rv_ok_next = ok;
+    rv_ok_due  = 1'b1;
   endtask
 
   task automatic random_cfg();
@@ -390,12 +396,11 @@ module tb_comp;
   // ---------------------------------------------------------------------------
   // Output checks for this cycle
   // ---------------------------------------------------------------------------
-  // A rail stop inside the update gives D = 0, and at its two edges either duty may come
+  // A rail stop from the accept cycle to two cycles before the duty puts the
+  // loop OFF inside the update, which then gives D = 0
   task automatic check_duty(update_t u, longint value, longint at);
-    if (u.stop_cycle > u.cycle && u.stop_cycle < at) begin
+    if (u.stop_cycle >= u.cycle && u.stop_cycle <= at - 2) begin
       check("duty after a rail stop", value, 0);
-    end else if (u.stop_cycle == u.cycle || u.stop_cycle == at) begin
-      check_true("duty at a rail stop", value == u.duty || value == 0);
     end else begin
       check("duty", value, u.duty);
     end
@@ -809,6 +814,7 @@ module tb_comp;
     ff_stale         = 1'b1;
     rv               = '0;
     rv_ok            = 1'b0;
+    rv_ok_due        = 1'b0;
     trunc_hold       = 1'b0;
     trunc_percent    = 20;
     rail_run         = 1'b0;
@@ -879,6 +885,7 @@ module tb_comp;
     duty_hold_valid = 1'b0;
     ff_stale     = 1'b1;
     rv_ok        = 1'b0;
+    rv_ok_due    = 1'b0;
     trunc_hold   = 1'b0;
     rail_run     = 1'b0;
     bank         = '0;
