@@ -30,6 +30,9 @@ module tb_div_arb;
   logic              ff_stale;
   logic              share_valid;
   share_t            share;
+  logic              rv_valid;
+  rv_t               rv;
+  logic              rv_ok;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -48,7 +51,10 @@ module tb_div_arb;
       .o_ff         (ff),
       .o_ff_stale   (ff_stale),
       .o_share_valid(share_valid),
-      .o_share      (share)
+      .o_share      (share),
+      .o_rv_valid   (rv_valid),
+      .o_rv         (rv),
+      .o_rv_ok      (rv_ok)
   );
 
   // ---------------------------------------------------------------------------
@@ -75,6 +81,10 @@ module tb_div_arb;
     return ref_div(((current < 0) ? 64'd0 : current) << 3, weight);
   endfunction
 
+  function automatic longint ref_rcp(input longint vref);
+    return ref_div(RCP_DIVIDEND, vref);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Bookkeeping
   // ---------------------------------------------------------------------------
@@ -88,6 +98,7 @@ module tb_div_arb;
   int              cycle;
   event_t          ff_seen    [$];
   event_t          share_seen [$];
+  event_t          rv_seen    [$];
   longint unsigned rng = SEED;
 
   function automatic longint unsigned next_rand();
@@ -114,15 +125,48 @@ module tb_div_arb;
   // Samples at the rising edge, where inputs driven at the falling edge and
   // registered outputs are both stable. Stale must follow Vin UV of the cycle
   // before, fall only with a new FF, and held values change only with their
-  // strobe.
+  // strobe. Every RV must be the reciprocal of a recent VREF, and rv_ok must
+  // say whether the newest RV, one strobed in the cycle before included, was
+  // computed from the VREF of the cycle before.
+  localparam int VREF_KEPT = 8;
+
   logic   uv_before;
   logic   stale_before;
   ff_t    ff_before;
   share_t share_before;
+  rv_t    rv_before;
   int     monitor_errors;
+  int     rv_errors;
+  u16_t   vref_recent[$];
+  logic   rv_have;
+  u16_t   rv_vref;
+  logic   rv_ok_expected;
+
+  function automatic void note_vref(input u16_t value);
+    foreach (vref_recent[i]) if (vref_recent[i] == value) return;
+    vref_recent.push_back(value);
+    if (vref_recent.size() > VREF_KEPT) void'(vref_recent.pop_front());
+  endfunction
+
+  // The VREF whose reciprocal is this RV, or -1
+  function automatic int rv_source(input rv_t value);
+    for (int i = vref_recent.size() - 1; i >= 0; i--) begin
+      if (ref_rcp(longint'(vref_recent[i])) == longint'(value)) return int'(vref_recent[i]);
+    end
+    return -1;
+  endfunction
+
+  function automatic void rv_error(input string what);
+    rv_errors++;
+    if (rv_errors <= 10) $display("FAIL cycle %0d: %s", cycle, what);
+  endfunction
 
   initial begin
     monitor_errors = 0;
+    rv_errors      = 0;
+    rv_have        = 1'b0;
+    rv_vref        = '0;
+    rv_ok_expected = 1'b0;
     forever begin
       @(posedge clk);
       if (rst_n) begin
@@ -132,6 +176,21 @@ module tb_div_arb;
         end
         if (share_valid) begin
           share_seen.push_back(event_t'{cycle, longint'(share)});
+        end
+        if (rv_valid) begin
+          rv_seen.push_back(event_t'{cycle, longint'(rv)});
+          if (rv_source(rv) < 0) begin
+            rv_error($sformatf("RV %0d is the reciprocal of no recent VREF", rv));
+          end else begin
+            rv_have = 1'b1;
+            rv_vref = u16_t'(rv_source(rv));
+          end
+        end
+        if (rv_ok !== rv_ok_expected) begin
+          rv_error($sformatf("rv_ok %0b, expected %0b", rv_ok, rv_ok_expected));
+        end
+        if ((rv_valid && (ff_valid || share_valid)) || (!rv_valid && rv != rv_before)) begin
+          rv_error("RV strobe shared with another result, or RV changed without its strobe");
         end
         if ((uv_before && !ff_stale) || (ff_valid && ff_stale) || (ff_valid && share_valid) ||
             (stale_before && !ff_stale && !ff_valid) || (!stale_before && ff_stale && !uv_before) ||
@@ -143,10 +202,13 @@ module tb_div_arb;
           end
         end
       end
-      uv_before    = vin_uv;
-      stale_before = ff_stale;
-      ff_before    = ff;
-      share_before = share;
+      uv_before      = vin_uv;
+      stale_before   = ff_stale;
+      ff_before      = ff;
+      share_before   = share;
+      rv_before      = rv;
+      rv_ok_expected = rst_n && rv_have && rv_vref == cfg.vref;
+      note_vref(cfg.vref);
     end
   end
 
@@ -210,6 +272,7 @@ module tb_div_arb;
   task automatic case_in_reset();
     check(ff_stale && ff == '0 && share == '0 && !ff_valid && !share_valid,
           "outputs while in reset");
+    check(rv == '0 && !rv_valid && !rv_ok, "reciprocal outputs while in reset");
   endtask
 
   task automatic case_reset_and_uv();
@@ -218,6 +281,7 @@ module tb_div_arb;
     check(ff_seen.size() == 0 && share_seen.size() == 0,
           "no strobe in the first cycle after reset");
     check(ff_stale && ff == '0 && share == '0 && !ff_valid && !share_valid, "reset values");
+    check(rv_seen.size() == 0 && !rv_ok, "no reciprocal in the first cycle after reset");
     clear_seen();
     put_vin(2400 * 16);
     step(3);
@@ -226,6 +290,8 @@ module tb_div_arb;
     step(QUIET);
     expect_seen("no FF while Vin UV, no sharing with N8 = 0", none, none);
     check(ff_stale, "stale while Vin UV");
+    check(rv_seen.size() == 1 && rv_seen[0].value == ref_rcp(longint'(RST_VREF)) && rv_ok,
+          "first reciprocal after reset, Vin UV notwithstanding");
   endtask
 
   // Also measures the cycles from an FF request on an idle divider to its
@@ -409,6 +475,85 @@ module tb_div_arb;
     check(ref_ff(65535, 16383) < 0 && ff_exp[0] == 64'd16776960, "FF range edge in the reference");
   endtask
 
+  // The reciprocal client runs whenever no RV is valid for the present VREF,
+  // Vin undervoltage included, after FF and sharing
+  task automatic case_reciprocal();
+    longint none     [$];
+    longint ff_exp   [$];
+    longint share_exp[$];
+
+    none = {};
+    cfg.vref = 16'd9600;
+    step(2 * MAX_WAIT);
+    rv_seen.delete();
+    clear_seen();
+    step(QUIET);
+    check(rv_seen.size() == 0 && rv_ok && rv == rv_t'(ref_rcp(9600)),
+          "no reciprocal while the RV is valid");
+
+    // new VREF under Vin UV
+    vin_uv   = 1'b1;
+    cfg.vref = 16'd12000;
+    step(2);
+    check(!rv_ok, "rv_ok low the cycle after a VREF change");
+    step(MAX_WAIT);
+    check(rv_seen.size() == 1 && rv_seen[0].value == ref_rcp(12000) && rv_ok,
+          "reciprocal of a new VREF under Vin UV");
+    vin_uv = 1'b0;
+    step(MAX_WAIT);
+
+    // a sharing division under way while all three clients queue
+    rv_seen.delete();
+    clear_seen();
+    put_itot(9000, 8);
+    step(2);
+    cfg.vref = 16'd10000;
+    put_itot(7000, 8);
+    step();
+    put_vin(2400 * 16);
+    step(4 * MAX_WAIT);
+    ff_exp    = {ref_ff(10000, 2400 * 16)};
+    share_exp = {ref_share(9000, 8), ref_share(7000, 8)};
+    expect_seen("three clients queued", ff_exp, share_exp);
+    check(
+        rv_seen.size() == 1 && ff_seen.size() == 1 && share_seen.size() == 2 &&
+          rv_seen[0].value == ref_rcp(10000) && share_seen[0].cycle < ff_seen[0].cycle &&
+          ff_seen[0].cycle < share_seen[1].cycle && share_seen[1].cycle < rv_seen[0].cycle,
+        "order sharing, FF, sharing, reciprocal");
+
+    // VREF changed during the division: its result comes, then one for the new VREF
+    rv_seen.delete();
+    cfg.vref = 16'd11000;
+    step(5);
+    cfg.vref = 16'd10500;
+    step(3 * MAX_WAIT);
+    check(
+        rv_seen.size() == 2 && rv_seen[0].value == ref_rcp(11000) &&
+          rv_seen[1].value == ref_rcp(10500) && rv_ok,
+        "reciprocal of a VREF changed during its division, then of the new one");
+
+    // a VREF below 1639 overflows the quotient and never gives an RV
+    rv_seen.delete();
+    clear_seen();
+    cfg.vref = 16'd1638;
+    step(2);
+    put_vin(2400 * 16);
+    step(MAX_WAIT);
+    put_itot(5000, 8);
+    step(2 * MAX_WAIT);
+    ff_exp    = {ref_ff(1638, 2400 * 16)};
+    share_exp = {ref_share(5000, 8)};
+    expect_seen("FF and sharing beside an overflowing reciprocal", ff_exp, share_exp);
+    check(rv_seen.size() == 0 && !rv_ok, "no reciprocal for VREF 1638");
+    check(ref_rcp(1638) < 0 && ref_rcp(1639) == 16771074, "reciprocal range edge in the reference");
+    cfg.vref = 16'd1639;
+    step(MAX_WAIT);
+    check(rv_seen.size() == 1 && rv_seen[0].value == 16771074 && rv_ok,
+          "reciprocal at the lowest VREF");
+    cfg.vref = RST_VREF;
+    step(MAX_WAIT);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random soak
   // ---------------------------------------------------------------------------
@@ -473,6 +618,7 @@ module tb_div_arb;
     logic     ff_live;
 
     clear_seen();
+    rv_seen.delete();
     for (int k = 0; k < SOAK_CYCLES; k++) begin
       if (next_rand() % 997 == 0) begin
         vin_uv = !vin_uv;
@@ -523,6 +669,8 @@ module tb_div_arb;
     match_results("FF", ff_reqs, ff_seen, uv_cycles, 1'b1, ff_live);
     match_results("sharing", share_reqs, share_seen, uv_cycles, 1'b0, share_reqs.size() > 0);
     check(ff_seen.size() > 100 && share_seen.size() > 100, "soak delivered enough results");
+    check(rv_seen.size() > 20 && rv_ok && rv == rv_t'(ref_rcp(longint'(cfg.vref))), $sformatf(
+          "soak: %0d reciprocals, the last one for the present VREF", rv_seen.size()));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -552,9 +700,11 @@ module tb_div_arb;
     case_uv_drops_pending();
     case_n8_zero();
     case_flags();
+    case_reciprocal();
     case_soak();
 
     check(monitor_errors == 0, $sformatf("output rules, %0d cycles", cycle));
+    check(rv_errors == 0, $sformatf("reciprocal rules, %0d errors", rv_errors));
     if (failed != 0 || passed == 0) begin
       $fatal(1, "%0d passed, %0d failed", passed, failed);
     end
