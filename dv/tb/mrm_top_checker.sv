@@ -190,9 +190,8 @@ module mrm_top_checker
   // ---------------------------------------------------------------------------
   // Truncation run flags of protection and the flag of each accepted sample
   // ---------------------------------------------------------------------------
-  // A truncation in the cycle of a period start counts for the period that
-  // ends there and for the one that starts, and leaving the switching set
-  // clears a flag even in a cycle with a truncation.
+  // A truncation in the cycle of a period start counts for the windows on both
+  // sides of that start, and leaving the switching set wins over a set.
   logic [NPH-1:0] trunc_run_r;
   logic [NPH-1:0] trunc_seen_r;
   int unsigned    trunc_updates = 0;
