@@ -245,9 +245,10 @@ module tb_comp;
   // Reciprocal of the present VREF, as the divider client gives it, with its
   // valid flag from the next cycle
   task automatic send_rv(bit ok);
-    rv_valid   = 1'b1;
-    rv         = rv_t'(mrm_ref_rcp(int'(cfg.vref)));
-    rv_ok_next = ok;
+    int value = mrm_ref_rcp(int'(cfg.vref));
+    rv_valid   = value >= 0;
+    rv         = (value >= 0) ? rv_t'(value) : rv;
+    rv_ok_next = ok && value >= 0;
     rv_ok_due  = 1'b1;
   endtask
 
