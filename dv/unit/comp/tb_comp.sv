@@ -592,7 +592,10 @@ module tb_comp;
     if (cycle >= next_sample) begin
       err_valid = 1'b1;
       err_raw   = verr_t'(range(-40, 40));
-      if (chance(15)) err_raw = chance(50) ? -10'sd512 : 10'sd511;
+      // outside the window ADC's range the open ramp runs on
+      if (chance((model_state inside {LOOP_WAIT, LOOP_SS}) ? 85 : 15)) begin
+        err_raw = chance(50) ? -10'sd512 : 10'sd511;
+      end
       if (chance(5)) err_raw = verr_t'(range(-512, 511));
       err_filt  = chance(50) ? verrf_t'(signed'(err_raw) * 64) : verrf_t'(range(-5000, 5000));
       if (chance(3)) err_filt = verrf_t'(range(-32768, 32767));
