@@ -248,6 +248,10 @@ module tb_comp;
     rv_valid   = 1'b1;
     rv         = rv_t'(mrm_ref_rcp(int'(cfg.vref)));
     rv_ok_next = ok;
+    int value = mrm_ref_rcp(int'(cfg.vref));
+    rv_valid   = value >= 0;
+    rv         = (value >= 0) ? rv_t'(value) : rv;
+    rv_ok_next = ok && value >= 0;
     rv_ok_due  = 1'b1;
   endtask
 
@@ -592,6 +596,10 @@ module tb_comp;
       err_valid = 1'b1;
       err_raw   = verr_t'(range(-40, 40));
       if (chance(15)) err_raw = chance(50) ? -10'sd512 : 10'sd511;
+      // outside the window ADC's range the open ramp runs on
+      if (chance((model_state inside {LOOP_WAIT, LOOP_SS}) ? 85 : 15)) begin
+        err_raw = chance(50) ? -10'sd512 : 10'sd511;
+      end
       if (chance(5)) err_raw = verr_t'(range(-512, 511));
       err_filt  = chance(50) ? verrf_t'(signed'(err_raw) * 64) : verrf_t'(range(-5000, 5000));
       if (chance(3)) err_filt = verrf_t'(range(-32768, 32767));
