@@ -82,7 +82,7 @@ loop runs and differ only in their seed.
 | `make test-verilator` | The same list in Verilator |
 | `make elab` | Elaboration check by the synthesis tool: no latch, loop, undriven or multiply driven net |
 | `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.txt`, each against its test, with the equivalence proofs of survivors |
-| `make formal` | SymbiYosys proofs of the divider, bus slave, DPWM phase, hint table and scheduler at small sizes (Formal Proofs, `doc/formal.rst`) |
+| `make formal` | SymbiYosys proofs of the divider, bus slave, DPWM phase, hint table, scheduler, event log, phase drive path and protection causes, at small sizes or block size (Formal Proofs, `doc/formal.rst`) |
 | `make synth` | Synthesis and timing of the whole block at the ASAP7 slow corner, 360 MHz |
 | `make pnr` | Synthesis, layout of the whole block by the ASAP7 OpenROAD flow scripts at the WC and BC corners (`syn/config.mk`, `syn/mrm_top.sdc`), the equivalence proof of the routed netlist, and last `syn/check_layout.py`, which prints the figures and fails on a missing report, an unrouted net, a router DRC violation or negative slack |
 | `make equiv` | The equivalence proof of the last routed netlist against the RTL alone |
