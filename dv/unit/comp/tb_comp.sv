@@ -245,9 +245,6 @@ module tb_comp;
   // Reciprocal of the present VREF, as the divider client gives it, with its
   // valid flag from the next cycle
   task automatic send_rv(bit ok);
-    rv_valid   = 1'b1;
-    rv         = rv_t'(mrm_ref_rcp(int'(cfg.vref)));
-    rv_ok_next = ok;
     int value = mrm_ref_rcp(int'(cfg.vref));
     rv_valid   = value >= 0;
     rv         = (value >= 0) ? rv_t'(value) : rv;
@@ -595,7 +592,6 @@ module tb_comp;
     if (cycle >= next_sample) begin
       err_valid = 1'b1;
       err_raw   = verr_t'(range(-40, 40));
-      if (chance(15)) err_raw = chance(50) ? -10'sd512 : 10'sd511;
       // outside the window ADC's range the open ramp runs on
       if (chance((model_state inside {LOOP_WAIT, LOOP_SS}) ? 85 : 15)) begin
         err_raw = chance(50) ? -10'sd512 : 10'sd511;
