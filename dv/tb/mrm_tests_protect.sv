@@ -586,7 +586,7 @@ module mrm_tests_protect
 
   always @(posedge i_clk) begin : loop_monitor
     if (tb.u_dut.rst_n === 1'b1) begin
-      if (tb.u_dut.loop_state == LOOP_SS) saw_soft_start = 1;
+      if (tb.u_dut.loop_state inside {LOOP_SS, LOOP_SS_CLOSED}) saw_soft_start = 1;
       if (tb.u_dut.rail_run) run_cycles++;
       if (tb.o_phase_en != '0) en_cycles++;
       if (tb.u_dut.fast && !fast_prev_r) fast_rise_at = now();
