@@ -195,16 +195,19 @@ void mrm_ref_comp_reset(void)
   dpi_comp_ready = 1;
 }
 
-void mrm_ref_comp_cfg(int duty_min, int duty_max, int ss_step, int vref, int skip_en,
-                      int fp_entry, int fp_exit, int fp_slope, int slope_en, int fp_max_on,
-                      int fp_holdoff)
+void mrm_ref_comp_cfg(int duty_min, int duty_max, int ss_step, int ss_timeout, int vref,
+                      int skip_en, int period, int min_on, int fp_entry, int fp_exit,
+                      int fp_slope, int slope_en, int fp_max_on, int fp_holdoff)
 {
   ref_comp_cfg_t cfg;
   cfg.duty_min   = duty_min & 0xFFFF;
   cfg.duty_max   = duty_max & 0xFFFF;
   cfg.ss_step    = ss_step & 0xFFFF;
+  cfg.ss_timeout = ss_timeout & 0xFFFF;
   cfg.vref       = vref & 0xFFFF;
   cfg.skip_en    = skip_en != 0;
+  cfg.period     = period & 0x3FF;
+  cfg.min_on     = min_on & 0xFF;
   cfg.fp_entry   = fp_entry & 0xFFFF;
   cfg.fp_exit    = ref_sext(fp_exit, 16);
   cfg.fp_slope   = fp_slope & 0xFFFF;

@@ -187,7 +187,10 @@ void ref_comp_reset(ref_comp_t *c)
   memset(c, 0, sizeof(*c));
   c->cfg.duty_max   = 0x4000;
   c->cfg.ss_step    = 64;
+  c->cfg.ss_timeout = 64;
   c->cfg.vref       = 9600;
+  c->cfg.period     = 360;
+  c->cfg.min_on     = 11;
   c->cfg.fp_entry   = 0xFFFF;
   c->cfg.fp_slope   = 0xFFFF;
   c->cfg.fp_max_on  = 64;
@@ -305,9 +308,11 @@ static void fast_path(ref_comp_t *c, int64_t e)
   }
 }
 
-// Control law, duty and clamp flags of one closed update
+// Control law, duty and clamp flags of one closed update. Outside CLOSED the
+// DPWM skips, and a Draw whose pulse is below MIN_ON counts as low.
 static void law(ref_comp_t *c, int64_t e, int trunc)
 {
+  int skip_mode = c->cfg.skip_en || c->state != REF_LOOP_CLOSED;
   const ref_coef_t *k = &c->bank[c->active];
   int64_t p, inc, u, onepu, draw, duty;
   int     freeze;
@@ -325,7 +330,8 @@ static void law(ref_comp_t *c, int64_t e, int trunc)
   draw  = onepu <= 0 ? 0 : min64((c->ff * onepu + ((int64_t)1 << 29)) >> 30, 65535);
   duty  = draw > c->cfg.duty_max ? c->cfg.duty_max : draw < c->cfg.duty_min ? c->cfg.duty_min : draw;
   c->high = draw > c->cfg.duty_max || u == U_MAX;
-  c->low  = draw < c->cfg.duty_min || onepu <= 0;
+  c->low  = draw < c->cfg.duty_min || onepu <= 0 ||
+            (skip_mode && draw * c->cfg.period < shl(c->cfg.min_on, 16));
 
   c->e2 = c->e1;
   c->e1 = e;
@@ -392,7 +398,7 @@ static void closed_ramp_update(ref_comp_t *c, int64_t ed, int64_t um, int trunc)
   law(c, e, trunc);
 
   u = c->out_u;
-  if (c->tgt == 0 && (e < 0 ? -e : e) <= 2 * c->tstep) {
+  if (c->tgt == 0 && (e < 0 ? -e : e) <= max64(2 * c->tstep, 64)) {
     if (!c->cfg.skip_en && !trunc && um > u) {
       u        = um;
       c->integ = ref_sat(shl(u, 12) - shl(c->p1, 4), 36);
@@ -436,6 +442,15 @@ int ref_comp_sample(ref_comp_t *c, int64_t cycle, int64_t err_raw, int64_t err_f
   c->stop_cycle  = -1;
   c->state_shown = c->state;
   c->updates++;
+
+  // soft-start timeout, counted from the loop leaving OFF
+  c->out_timeout = 0;
+  if (c->state != REF_LOOP_OFF) {
+    c->ss_count++;
+    if (c->state != REF_LOOP_CLOSED && c->cfg.ss_timeout != 0 &&
+        c->ss_count == shl(c->cfg.ss_timeout, 8))
+      c->out_timeout = 1;
+  }
 
   ed = ref_sat(-(err_filt + c->droop), 18);
   um = ref_sat(ref_rnd(shl(err_raw, 6) * c->rv, 16), 24);
@@ -501,6 +516,7 @@ void ref_comp_rail(ref_comp_t *c, int64_t cycle, int rail_run)
     if (c->in_flight && cycle - c->last_accept <= REF_DUTY_LATENCY) c->stop_cycle = cycle;
     c->in_flight = 0;
     c->state     = REF_LOOP_OFF;
+    c->ss_count  = 0;
     c->ss_skip   = 0;
     c->out_fast  = 0;
     loop_clear(c);
@@ -593,6 +609,8 @@ int64_t ref_comp_get(const ref_comp_t *c, const char *name, int *found)
     {"handover", c->out_handover},
     {"release", c->out_release},
     {"aborted", c->out_aborted},
+    {"ss_timeout", c->out_timeout},
+    {"ss_count", c->ss_count},
     {"pending", c->commit_pending},
     {"bank_pending", c->bank_pending},
     {"bank", c->active},

@@ -72,7 +72,7 @@ typedef struct {
 } ref_coef_t;
 
 typedef struct {
-  int64_t duty_min, duty_max, ss_step, vref;
+  int64_t duty_min, duty_max, ss_step, ss_timeout, vref, period, min_on;
   int64_t fp_entry, fp_exit, fp_slope, fp_max_on, fp_holdoff;
   int     slope_en, skip_en;
 } ref_comp_cfg_t;
@@ -112,6 +112,7 @@ typedef struct {
   int64_t        last_accept;
   int64_t        drops;
   int64_t        updates;
+  int64_t        ss_count;
   int64_t        integ;
   int64_t        e1, e2, p1, p2;
   int64_t        ramp;
@@ -141,6 +142,7 @@ typedef struct {
   int            out_handover;
   int            out_release;
   int            out_aborted;
+  int            out_timeout;
 } ref_comp_t;
 
 void    ref_comp_reset(ref_comp_t *c);

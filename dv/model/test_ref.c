@@ -596,6 +596,124 @@ static void test_comp_freeze(void)
   check("I saturates", get(&c, "i36"), ((int64_t)1 << 35) - 1);
 }
 
+// Skip mode makes a Draw below MIN_ON a low update: 2002 * 360 < 11 << 16 <= 2003 * 360
+static void test_comp_skip_low(void)
+{
+  ref_comp_t c;
+  ref_coef_t ki = {4096, 0, 0, 0, 0, 0, 0};
+  int64_t    u2002 = 2050048 - 4194304;
+  int64_t    u2003 = 2051072 - 4194304;
+
+  comp_start(&c, 0xFFFF, 64);
+  c.cfg.period  = 360;
+  c.cfg.min_on  = 11;
+  c.cfg.skip_en = 1;
+  ref_comp_commit(&c, 0, 0, &ki);
+  comp_force(&c, REF_LOOP_CLOSED, u2002 * 4096);
+  ref_comp_sample(&c, 24, 0, 0, 1, 0);
+  check("skip low duty", get(&c, "duty"), 2002);
+  check("skip low", get(&c, "low"), 1);
+  ref_comp_sample(&c, 48, 0, 10, 1, 0);
+  check("skip low freezes I", get(&c, "i36"), u2002 * 4096);
+
+  comp_force(&c, REF_LOOP_CLOSED, u2003 * 4096);
+  ref_comp_sample(&c, 72, 0, 0, 1, 0);
+  check("skip pulse duty", get(&c, "duty"), 2003);
+  check("skip pulse not low", get(&c, "low"), 0);
+
+  c.cfg.skip_en = 0;
+  comp_force(&c, REF_LOOP_CLOSED, u2002 * 4096);
+  ref_comp_sample(&c, 96, 0, 0, 1, 0);
+  check("no skip not low", get(&c, "low"), 0);
+
+  // the closed ramp is in skip mode whatever SKIP_EN says
+  comp_force(&c, REF_LOOP_SS_CLOSED, u2002 * 4096);
+  c.tgt   = 5000;
+  c.tstep = 94;
+  ref_comp_sample(&c, 120, 0, -5000, 1, 0);
+  check("ramp skip low", get(&c, "low"), 1);
+}
+
+// The last closed-ramp update allows |e| up to max(2 x tstep, 64)
+static void test_comp_ramp_end(void)
+{
+  ref_comp_t c;
+
+  comp_start(&c, 0xFFFF, 1);
+  comp_force(&c, REF_LOOP_SS_CLOSED, 0);
+  c.tstep = 1;
+  ref_comp_sample(&c, 24, 0, -64, 1, 0);
+  check("ramp end at 64", get(&c, "state"), REF_LOOP_CLOSED);
+
+  comp_start(&c, 0xFFFF, 1);
+  comp_force(&c, REF_LOOP_SS_CLOSED, 0);
+  c.tstep = 1;
+  ref_comp_sample(&c, 24, 1, 65, 1, 0);
+  check("ramp goes on at -65", get(&c, "state"), REF_LOOP_SS_CLOSED);
+
+  comp_start(&c, 0xFFFF, 1);
+  comp_force(&c, REF_LOOP_SS_CLOSED, 0);
+  c.tstep = 40;
+  ref_comp_sample(&c, 24, -1, -80, 1, 0);
+  check("ramp end at 2 tstep", get(&c, "state"), REF_LOOP_CLOSED);
+}
+
+// SS_TIMEOUT x 256 accepted samples from the loop leaving OFF, while not CLOSED
+static void test_comp_timeout(void)
+{
+  ref_comp_t c;
+  int64_t    t = 0;
+  int        n, pulses = 0, at = -1;
+
+  comp_start(&c, 0xFFFF, 64);
+  c.cfg.ss_timeout = 1;
+  ref_comp_sample(&c, t, 0, 0, 1, 0);
+  comp_ready(&c, t);
+  for (n = 1; n <= 300; n++) {
+    ref_comp_sample(&c, t += 24, -512, -32768, 0, 0);
+    if (get(&c, "ss_timeout")) {
+      pulses++;
+      at = n;
+    }
+  }
+  check("timeout once", pulses, 1);
+  check("timeout at 256", at, 256);
+
+  // OFF clears the count
+  ref_comp_rail(&c, t + 1, 0);
+  ref_comp_rail(&c, t + 2, 1);
+  for (n = 1, pulses = 0; n <= 255; n++) {
+    ref_comp_sample(&c, t += 24, -512, -32768, 0, 0);
+    pulses += (int)get(&c, "ss_timeout");
+  }
+  check("count restarts", pulses, 0);
+  ref_comp_sample(&c, t += 24, -512, -32768, 0, 0);
+  check("timeout after a restart", get(&c, "ss_timeout"), 1);
+
+  // zero never times out
+  comp_start(&c, 0xFFFF, 64);
+  comp_ready(&c, 0);
+  c.cfg.ss_timeout = 0;
+  for (n = 1, pulses = 0; n <= 300; n++) {
+    ref_comp_sample(&c, 24 * n, -512, -32768, 0, 0);
+    pulses += (int)get(&c, "ss_timeout");
+  }
+  check("zero timeout", pulses, 0);
+
+  // a loop that is CLOSED at the count does not time out
+  comp_start(&c, 0xFFFF, 64);
+  comp_ready(&c, 0);
+  c.cfg.ss_timeout = 1;
+  ref_comp_sample(&c, 24, -10, -640, 1, 0);
+  check("timeout case hand-over", get(&c, "state"), REF_LOOP_SS_CLOSED);
+  for (n = 2, pulses = 0; n <= 300; n++) {
+    ref_comp_sample(&c, 24 * n, 0, 0, 1, 0);
+    pulses += (int)get(&c, "ss_timeout");
+  }
+  check("closed loop no timeout", pulses, 0);
+  check("closed loop state", get(&c, "state"), REF_LOOP_CLOSED);
+}
+
 static void test_comp_fast_droop(void)
 {
   ref_comp_t     c;
@@ -1051,6 +1169,9 @@ int main(void)
   test_comp_positive_handover();
   test_comp_closed_ramp();
   test_comp_freeze();
+  test_comp_skip_low();
+  test_comp_ramp_end();
+  test_comp_timeout();
   test_comp_fast_droop();
   test_comp_rv();
   test_comp_rail_stop();

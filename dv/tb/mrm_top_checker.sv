@@ -93,6 +93,8 @@ module mrm_top_checker
   localparam longint P_MAX = 64'sd2147483647;
   localparam longint P_MIN = -64'sd2147483648;
   localparam int Q22_ONE = 4194304;
+  // SS_TIMEOUT stays at its reset value until the configuration carries it
+  localparam int SS_TIMEOUT_RESET = 64;
 
   // ---------------------------------------------------------------------------
   // Statistics for the tests
@@ -143,7 +145,7 @@ module mrm_top_checker
   longint             verr_port_q    [$];
   int                 verr_data_q    [$];
 
-  logic   [10*32-1:0] comp_cfg_r;
+  logic   [12*32-1:0] comp_cfg_r;
   bank_t              bank_r;
   logic               rail_run_r;
   logic               rv_ok_r;
@@ -161,13 +163,15 @@ module mrm_top_checker
   logic               lat_pending_r;
   int                 lat_age_r;
 
-  function automatic logic [10*32-1:0] comp_cfg_word();
+  function automatic logic [12*32-1:0] comp_cfg_word();
     return {
       32'(cfg.duty_min),
       32'(cfg.duty_max),
       32'(cfg.ss_step),
       32'(cfg.vref),
       32'(cfg.skip_en),
+      32'(cfg.period),
+      32'(cfg.min_on),
       32'(cfg.fp_entry),
       32'(signed'(cfg.fp_exit)),
       32'(cfg.fp_slope),
@@ -177,10 +181,10 @@ module mrm_top_checker
   endfunction
 
   task automatic push_comp_cfg();
-    mrm_ref_comp_cfg(int'(cfg.duty_min), int'(cfg.duty_max), int'(cfg.ss_step), int'(cfg.vref),
-                     int'(cfg.skip_en), int'(cfg.fp_entry), int'(signed'(cfg.fp_exit)),
-                     int'(cfg.fp_slope), int'(cfg.slope_en), int'(cfg.fp_max_on),
-                     int'(cfg.fp_holdoff));
+    mrm_ref_comp_cfg(int'(cfg.duty_min), int'(cfg.duty_max), int'(cfg.ss_step), SS_TIMEOUT_RESET,
+                     int'(cfg.vref), int'(cfg.skip_en), int'(cfg.period), int'(cfg.min_on),
+                     int'(cfg.fp_entry), int'(signed'(cfg.fp_exit)), int'(cfg.fp_slope),
+                     int'(cfg.slope_en), int'(cfg.fp_max_on), int'(cfg.fp_holdoff));
   endtask
 
   function automatic bit closed_state(input loop_state_e state);

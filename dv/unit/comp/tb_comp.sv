@@ -17,6 +17,8 @@ module tb_comp;
   localparam int SETTLE = DUTY_LATENCY + 1;
   localparam int TWIN_TOL = 2;
   localparam int MAX_REPORTS = 40;
+  // SS_TIMEOUT stays at its reset value until the configuration carries it
+  localparam int SS_TIMEOUT_RESET = 64;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and the unit
@@ -166,7 +168,7 @@ module tb_comp;
   longint        accepts_seen;
   bit            trunc_hold;
   int            trunc_percent;
-  logic  [145:0] cfg_sent;
+  logic  [163:0] cfg_sent;
   bit            rv_ok_next;
   bit            rv_ok_due;
   bit      [2:0] request_mask;
@@ -219,12 +221,14 @@ module tb_comp;
     drop_clr    = 1'b0;
   endtask
 
-  function automatic logic [145:0] cfg_word();
+  function automatic logic [163:0] cfg_word();
     return {
       cfg.duty_min,
       cfg.duty_max,
       cfg.ss_step,
       cfg.vref,
+      cfg.period,
+      cfg.min_on,
       cfg.fp_entry,
       cfg.fp_exit,
       cfg.fp_slope,
@@ -236,9 +240,10 @@ module tb_comp;
   endfunction
 
   task automatic send_cfg();
-    mrm_ref_comp_cfg(int'(cfg.duty_min), int'(cfg.duty_max), int'(cfg.ss_step), int'(cfg.vref),
-                     int'(cfg.skip_en), int'(cfg.fp_entry), int'(cfg.fp_exit), int'(cfg.fp_slope),
-                     int'(cfg.slope_en), int'(cfg.fp_max_on), int'(cfg.fp_holdoff));
+    mrm_ref_comp_cfg(int'(cfg.duty_min), int'(cfg.duty_max), int'(cfg.ss_step), SS_TIMEOUT_RESET,
+                     int'(cfg.vref), int'(cfg.skip_en), int'(cfg.period), int'(cfg.min_on),
+                     int'(cfg.fp_entry), int'(cfg.fp_exit), int'(cfg.fp_slope), int'(cfg.slope_en),
+                     int'(cfg.fp_max_on), int'(cfg.fp_holdoff));
     cfg_sent = cfg_word();
   endtask
 
@@ -265,6 +270,8 @@ module tb_comp;
     cfg.rll        = 16'(range(0, 3000));
     cfg.ll_en      = chance(60);
     cfg.skip_en    = chance(40);
+    cfg.period     = period_t'(range(360, 900));
+    cfg.min_on     = 8'(range(0, 40));
     cfg.vref       = chance(5) ? 16'(range(0, 1700)) : 16'(range(1700, 12800));
     trunc_percent  = chance(30) ? 0 : range(5, 60);
   endtask
@@ -735,6 +742,7 @@ module tb_comp;
         cfg.fp_entry    = 16'hFFFF;
         cfg.slope_en    = 1'b0;
         cfg.vref        = RST_VREF;
+        cfg.skip_en     = 1'b0;
         cfg.coef_shadow = designed[$urandom_range(7)];
         trunc_percent   = 0;
         send_cfg();
@@ -810,6 +818,8 @@ module tb_comp;
     cfg.fp_holdoff   = RST_FP_HOLDOFF;
     cfg.fp_exit      = RST_FP_EXIT;
     cfg.vref         = RST_VREF;
+    cfg.period       = RST_PERIOD;
+    cfg.min_on       = RST_MIN_ON;
     rst_n            = 1'b0;
     err_raw          = '0;
     err_filt         = '0;
