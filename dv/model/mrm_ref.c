@@ -225,7 +225,7 @@ static int64_t ss_step(const ref_comp_t *c)
   return c->cfg.ss_step ? c->cfg.ss_step : 1;
 }
 
-// State that a request or the outputs see: an update shows its change with its duty
+// State seen by requests, which an update changes with its duty
 static int shown_state(const ref_comp_t *c, int64_t cycle)
 {
   if (c->in_flight && cycle - c->last_accept <= REF_DUTY_LATENCY) return c->state_shown;
@@ -345,7 +345,7 @@ static void law(ref_comp_t *c, int64_t e, int trunc)
   c->out_u_after = u;
 }
 
-// Hand-over from the open ramp: continue the applied duty, or Vout / Vin when higher
+// Hand-over preset from the open ramp
 static void handover(ref_comp_t *c, int64_t err_raw, int64_t um)
 {
   int64_t uc = shl(c->ramp, 6) - Q22_ONE;
@@ -376,7 +376,7 @@ static void open_update(ref_comp_t *c, int64_t err_raw, int64_t um)
   if ((c->rv_ok && inside) || (c->ramp == RAMP_ONE && err_raw < 0)) handover(c, err_raw, um);
 }
 
-// Target offset of a closed-ramp update: hold while the output lags, else step to zero
+// Target offset of a closed-ramp update
 static int64_t ramp_target(const ref_comp_t *c, int64_t ed, int trunc)
 {
   int64_t prev = c->tgt;
@@ -443,7 +443,7 @@ int ref_comp_sample(ref_comp_t *c, int64_t cycle, int64_t err_raw, int64_t err_f
   c->state_shown = c->state;
   c->updates++;
 
-  // soft-start timeout, counted from the loop leaving OFF
+  // soft-start timeout
   c->out_timeout = 0;
   if (c->state != REF_LOOP_OFF) {
     c->ss_count++;
@@ -537,7 +537,8 @@ void ref_comp_ff(ref_comp_t *c, int64_t cycle, int ff_valid, int64_t ff, int ff_
   c->ff_stale = ff_stale;
 }
 
-// Called before the sample of the same cycle: RV valid counts at once, a new RV from the next cycle
+// Call before the sample of the same cycle. RV valid counts at once and a new
+// RV from the next cycle.
 void ref_comp_rv(ref_comp_t *c, int64_t cycle, int rv_valid, int64_t rv, int rv_ok)
 {
   if (c->rv_due >= 0 && c->rv_due <= cycle) {
