@@ -376,6 +376,12 @@ static void open_update(ref_comp_t *c, int64_t err_raw, int64_t um)
   if ((c->rv_ok && inside) || (c->ramp == RAMP_ONE && err_raw < 0)) handover(c, err_raw, um);
 }
 
+// Band of the closed ramp, at least 1024 LSB (8 mV)
+static int64_t ramp_band(const ref_comp_t *c)
+{
+  return max64(16 * c->tstep, 1024);
+}
+
 // Target offset of a closed-ramp update
 static int64_t ramp_target(const ref_comp_t *c, int64_t ed, int trunc)
 {
@@ -384,7 +390,7 @@ static int64_t ramp_target(const ref_comp_t *c, int64_t ed, int trunc)
 
   if (prev == 0) return 0;
   lag = prev > 0 ? ed - prev : prev - ed;
-  if (trunc || lag > 2 * c->tstep) return prev;
+  if (trunc || lag > ramp_band(c)) return prev;
   return prev > 0 ? max64(prev - c->tstep, 0) : min64(prev + c->tstep, 0);
 }
 
@@ -398,7 +404,7 @@ static void closed_ramp_update(ref_comp_t *c, int64_t ed, int64_t um, int trunc)
   law(c, e, trunc);
 
   u = c->out_u;
-  if (c->tgt == 0 && (e < 0 ? -e : e) <= max64(2 * c->tstep, 64)) {
+  if (c->tgt == 0 && !trunc && (e < 0 ? -e : e) <= ramp_band(c)) {
     if (!c->cfg.skip_en && !trunc && um > u) {
       u        = um;
       c->integ = ref_sat(shl(u, 12) - shl(c->p1, 4), 36);

@@ -382,33 +382,42 @@ static void test_comp_positive_handover(void)
   ref_comp_t c;
   int64_t    t = 0;
 
-  // Vout above Vref: up = uc = (1024 << 6) - 2^22, target above the setpoint
-  comp_start(&c, 0xFFFF, 1024);
+  // Vout above Vref: up = uc = (64 << 6) - 2^22, target above the setpoint
+  comp_start(&c, 0xFFFF, 64);
   comp_ready(&c, t);
   ref_comp_sample(&c, t += 24, 100, 6400, 1, 0);
   check("high hand-over", get(&c, "handover"), 1);
-  check("high hand-over duty", get(&c, "duty"), 64);
+  check("high hand-over duty", get(&c, "duty"), 4);
   check("high hand-over skip", get(&c, "ss_skip"), 1);
-  check("high preset I", get(&c, "state_i"), (int64_t)-4128768 * 4096);
+  check("high preset I", get(&c, "state_i"), (int64_t)-4190208 * 4096);
   check("high target", get(&c, "tgt"), -6400);
-  // (10 * 9600 * 1024 + 2^15) >> 16
-  check("high tstep", get(&c, "tstep"), 1500);
+  check("high tstep", get(&c, "tstep"), 94);
 
-  // lag = -(ed - tgt) = 0, so the target moves by 1500
+  // lag = -(ed - tgt) = 0, so the target moves by 94
   ref_comp_sample(&c, t += 24, 100, 6400, 1, 0);
-  check("high target moves", get(&c, "tgt"), -4900);
-  check("high e", get(&c, "e"), -1500);
+  check("high target moves", get(&c, "tgt"), -6306);
+  check("high e", get(&c, "e"), -94);
   check("closed ramp skip", get(&c, "ss_skip"), 0);
 
-  // lag = -4900 + 8000 = 3100 > 3000 holds it
+  // lag = -6306 + 8000 = 1694 > 1504 holds it
   ref_comp_sample(&c, t += 24, 125, 8000, 1, 0);
-  check("high target holds", get(&c, "tgt"), -4900);
-  check("high e held", get(&c, "e"), -3100);
+  check("high target holds", get(&c, "tgt"), -6306);
+  check("high e held", get(&c, "e"), -1694);
 
-  // an output falling faster than the ramp: lag = -400
-  ref_comp_sample(&c, t += 24, 70, 4500, 1, 0);
-  check("high target follows", get(&c, "tgt"), -3400);
-  check("high e follows", get(&c, "e"), -1100);
+  // an output falling faster than the ramp: lag = -1306
+  ref_comp_sample(&c, t += 24, 78, 5000, 1, 0);
+  check("high target follows", get(&c, "tgt"), -6212);
+  check("high e follows", get(&c, "e"), 1212);
+
+  // the band is 16 x tstep above 1024: (10 * 9600 * 1024 + 2^15) >> 16 = 1500
+  comp_start(&c, 0xFFFF, 1024);
+  comp_ready(&c, t);
+  ref_comp_sample(&c, t += 24, 100, 6400, 1, 0);
+  check("wide tstep", get(&c, "tstep"), 1500);
+  ref_comp_sample(&c, t += 24, 475, 30400, 1, 0);
+  check("wide band moves at lag 24000", get(&c, "tgt"), -4900);
+  ref_comp_sample(&c, t += 24, 470, 30001, 1, 0);
+  check("wide band holds at lag 25101", get(&c, "tgt"), -4900);
 }
 
 static void test_comp_closed_ramp(void)
@@ -449,20 +458,21 @@ static void test_comp_closed_ramp(void)
   check("trunc I", get(&c, "i"), -27908);
   check("trunc u", get(&c, "u"), -27854);
 
-  // lag = 1000 - 546 = 454 > 188 holds it; I += 4096 * 454, u = -27454 + 454
-  ref_comp_sample(&c, t += 24, -16, -1000, 1, 0);
+  // lag = 2100 - 546 = 1554 above B = max(16 * 94, 1024) = 1504 holds it;
+  // I += 4096 * 1554, u = -26354 + 1554
+  ref_comp_sample(&c, t += 24, -33, -2100, 1, 0);
   check("lag target", get(&c, "tgt"), 546);
-  check("lag e", get(&c, "e"), 454);
-  check("lag I", get(&c, "i"), -27454);
-  check("lag u", get(&c, "u"), -27000);
-  check("lag duty", get(&c, "duty"), 4070);
+  check("lag e", get(&c, "e"), 1554);
+  check("lag I", get(&c, "i"), -26354);
+  check("lag u", get(&c, "u"), -24800);
+  check("lag duty", get(&c, "duty"), 4072);
 
   // lag = -86 moves the target to 452
   ref_comp_sample(&c, t += 24, -7, -460, 1, 0);
   check("move target", get(&c, "tgt"), 452);
   check("move e", get(&c, "e"), 8);
-  check("move I", get(&c, "i"), -27446);
-  check("move u", get(&c, "u"), -27438);
+  check("move I", get(&c, "i"), -26346);
+  check("move u", get(&c, "u"), -26338);
 
   // output on the target
   for (n = 0; n < 4; n++) {
@@ -472,13 +482,13 @@ static void test_comp_closed_ramp(void)
     check("follow state", get(&c, "state"), REF_LOOP_SS_CLOSED);
   }
 
-  // target reaches zero with |e| <= 188: the last closed-ramp update, then the
-  // release preset with um = rnd(-320 * 2863312, 16) = -13981 above u
+  // target reaches zero with |e| <= 1504: the last closed-ramp update, then
+  // the release preset with um = rnd(-320 * 2863312, 16) = -13981 above u
   ref_comp_sample(&c, t += 24, -5, 0, 1, 0);
   check("last target", get(&c, "tgt"), 0);
-  check("last u shown", get(&c, "u"), -27446);
-  check("last I shown", get(&c, "i"), -27446);
-  check("last duty", get(&c, "duty"), 4069);
+  check("last u shown", get(&c, "u"), -26346);
+  check("last I shown", get(&c, "i"), -26346);
+  check("last duty", get(&c, "duty"), 4070);
   check("last state", get(&c, "state"), REF_LOOP_CLOSED);
   check("release", get(&c, "release"), 1);
   check("release um", get(&c, "um"), -13981);
@@ -514,15 +524,17 @@ static void test_comp_closed_ramp(void)
   check("low um no release", get(&c, "release"), 0);
   check("low um I kept", get(&c, "state_i"), -112418811);
 
-  // so does T, with a target already at zero
+  // T keeps the loop on the closed ramp, even with the target at zero
   comp_start(&c, 0x4000, 64);
   ref_comp_commit(&c, 0, 0, &k);
   comp_force(&c, REF_LOOP_SS_CLOSED, -112418816);
   c.tstep = 94;
   ref_comp_sample(&c, 24, -5, 0, 1, 1);
-  check("trunc last state", get(&c, "state"), REF_LOOP_CLOSED);
+  check("trunc not last", get(&c, "state"), REF_LOOP_SS_CLOSED);
   check("trunc no release", get(&c, "release"), 0);
   check("trunc I kept", get(&c, "state_i"), -112418816);
+  ref_comp_sample(&c, 48, -5, 0, 1, 0);
+  check("last without trunc", get(&c, "state"), REF_LOOP_CLOSED);
 }
 
 // =============================================================================
@@ -634,7 +646,7 @@ static void test_comp_skip_low(void)
   check("ramp skip low", get(&c, "low"), 1);
 }
 
-// The last closed-ramp update allows |e| up to max(2 x tstep, 64)
+// The last closed-ramp update allows |e| up to B = max(16 x tstep, 1024)
 static void test_comp_ramp_end(void)
 {
   ref_comp_t c;
@@ -642,20 +654,23 @@ static void test_comp_ramp_end(void)
   comp_start(&c, 0xFFFF, 1);
   comp_force(&c, REF_LOOP_SS_CLOSED, 0);
   c.tstep = 1;
-  ref_comp_sample(&c, 24, 0, -64, 1, 0);
-  check("ramp end at 64", get(&c, "state"), REF_LOOP_CLOSED);
+  ref_comp_sample(&c, 24, -16, -1024, 1, 0);
+  check("ramp end at 1024", get(&c, "state"), REF_LOOP_CLOSED);
 
   comp_start(&c, 0xFFFF, 1);
   comp_force(&c, REF_LOOP_SS_CLOSED, 0);
   c.tstep = 1;
-  ref_comp_sample(&c, 24, 1, 65, 1, 0);
-  check("ramp goes on at -65", get(&c, "state"), REF_LOOP_SS_CLOSED);
+  ref_comp_sample(&c, 24, 16, 1025, 1, 0);
+  check("ramp goes on at -1025", get(&c, "state"), REF_LOOP_SS_CLOSED);
 
   comp_start(&c, 0xFFFF, 1);
   comp_force(&c, REF_LOOP_SS_CLOSED, 0);
-  c.tstep = 40;
-  ref_comp_sample(&c, 24, -1, -80, 1, 0);
-  check("ramp end at 2 tstep", get(&c, "state"), REF_LOOP_CLOSED);
+  c.tstep = 80;
+  ref_comp_sample(&c, 24, -20, -1280, 1, 0);
+  check("ramp end at 16 tstep", get(&c, "state"), REF_LOOP_CLOSED);
+  comp_force(&c, REF_LOOP_SS_CLOSED, 0);
+  ref_comp_sample(&c, 48, -20, -1281, 1, 0);
+  check("ramp goes on past 16 tstep", get(&c, "state"), REF_LOOP_SS_CLOSED);
 }
 
 // SS_TIMEOUT x 256 accepted samples from the loop leaving OFF, while not CLOSED

@@ -60,6 +60,7 @@ module mrm_top_checker
     input rv_t                                      rv,
     input logic                                     rv_ok,
     // Phase manager
+    input logic        [     NPH-1:0][         2:0] phase_state,
     input logic        [     NPH-1:0]               switching,
     input logic        [     NPH-1:0][PH_IDX_W-1:0] slot,
     input logic        [PH_CNT_W-1:0]               n_switching,
@@ -195,13 +196,18 @@ module mrm_top_checker
   // Truncation run flags of protection and the flag of each accepted sample
   // ---------------------------------------------------------------------------
   // A truncation in the cycle of a period start counts for the windows on both
-  // sides of that start, and leaving the switching set wins over a set.
+  // sides of that start, and leaving the switching set wins over a set. T is
+  // set only when every phase ON at full weight is limited.
   logic [NPH-1:0] trunc_run_r;
   logic [NPH-1:0] trunc_seen_r;
   int unsigned    trunc_updates = 0;
 
   function automatic bit trunc_flag_now();
-    return (trunc_run_r | truncated) != '0;
+    logic [NPH-1:0] on_full;
+    logic [NPH-1:0] limited;
+    for (int p = 0; p < NPH; p++) on_full[p] = phase_state[p] == PH_ON;
+    limited = trunc_run_r | truncated;
+    return on_full != '0 && (on_full & ~limited) == '0;
   endfunction
 
   always @(posedge i_clk) begin
