@@ -94,8 +94,6 @@ module mrm_top_checker
   localparam longint P_MAX = 64'sd2147483647;
   localparam longint P_MIN = -64'sd2147483648;
   localparam int Q22_ONE = 4194304;
-  // SS_TIMEOUT stays at its reset value until the configuration carries it
-  localparam int SS_TIMEOUT_RESET = 64;
 
   // ---------------------------------------------------------------------------
   // Statistics for the tests
@@ -146,7 +144,7 @@ module mrm_top_checker
   longint             verr_port_q    [$];
   int                 verr_data_q    [$];
 
-  logic   [12*32-1:0] comp_cfg_r;
+  logic   [13*32-1:0] comp_cfg_r;
   bank_t              bank_r;
   logic               rail_run_r;
   logic               rv_ok_r;
@@ -164,11 +162,12 @@ module mrm_top_checker
   logic               lat_pending_r;
   int                 lat_age_r;
 
-  function automatic logic [12*32-1:0] comp_cfg_word();
+  function automatic logic [13*32-1:0] comp_cfg_word();
     return {
       32'(cfg.duty_min),
       32'(cfg.duty_max),
       32'(cfg.ss_step),
+      32'(cfg.ss_timeout),
       32'(cfg.vref),
       32'(cfg.skip_en),
       32'(cfg.period),
@@ -182,7 +181,7 @@ module mrm_top_checker
   endfunction
 
   task automatic push_comp_cfg();
-    mrm_ref_comp_cfg(int'(cfg.duty_min), int'(cfg.duty_max), int'(cfg.ss_step), SS_TIMEOUT_RESET,
+    mrm_ref_comp_cfg(int'(cfg.duty_min), int'(cfg.duty_max), int'(cfg.ss_step), int'(cfg.ss_timeout),
                      int'(cfg.vref), int'(cfg.skip_en), int'(cfg.period), int'(cfg.min_on),
                      int'(cfg.fp_entry), int'(signed'(cfg.fp_exit)), int'(cfg.fp_slope),
                      int'(cfg.slope_en), int'(cfg.fp_max_on), int'(cfg.fp_holdoff));

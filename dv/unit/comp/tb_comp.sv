@@ -17,8 +17,6 @@ module tb_comp;
   localparam int SETTLE = DUTY_LATENCY + 1;
   localparam int TWIN_TOL = 2;
   localparam int MAX_REPORTS = 40;
-  // SS_TIMEOUT stays at its reset value until the configuration carries it
-  localparam int SS_TIMEOUT_RESET = 64;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and the unit
@@ -58,6 +56,7 @@ module tb_comp;
   ufix_t              integ;
   logic        [15:0] drop_count;
   logic               coef_pending;
+  logic               ss_timeout;
 
   always #5 clk = ~clk;
 
@@ -90,6 +89,7 @@ module tb_comp;
       .o_loop_state      (loop_state),
       .o_fast            (fast),
       .o_ss_skip         (ss_skip),
+      .o_ss_timeout      (ss_timeout),
       .o_e_valid         (e_valid),
       .o_e               (e_value),
       .o_droop           (droop),
@@ -168,9 +168,14 @@ module tb_comp;
   longint        accepts_seen;
   bit            trunc_hold;
   int            trunc_percent;
-  logic  [163:0] cfg_sent;
+  logic  [179:0] cfg_sent;
   bit            rv_ok_next;
   bit            rv_ok_due;
+  longint        timeout_q       [$];
+  bit            timeout_optional[$];
+  longint        timeout_unmatched;
+  longint        seen_timeout;
+  longint        timeout_pulses;
   bit      [2:0] request_mask;
   longint        twin_over;
   longint        twin_count;
@@ -221,11 +226,12 @@ module tb_comp;
     drop_clr    = 1'b0;
   endtask
 
-  function automatic logic [163:0] cfg_word();
+  function automatic logic [179:0] cfg_word();
     return {
       cfg.duty_min,
       cfg.duty_max,
       cfg.ss_step,
+      cfg.ss_timeout,
       cfg.vref,
       cfg.period,
       cfg.min_on,
@@ -240,7 +246,7 @@ module tb_comp;
   endfunction
 
   task automatic send_cfg();
-    mrm_ref_comp_cfg(int'(cfg.duty_min), int'(cfg.duty_max), int'(cfg.ss_step), SS_TIMEOUT_RESET,
+    mrm_ref_comp_cfg(int'(cfg.duty_min), int'(cfg.duty_max), int'(cfg.ss_step), int'(cfg.ss_timeout),
                      int'(cfg.vref), int'(cfg.skip_en), int'(cfg.period), int'(cfg.min_on),
                      int'(cfg.fp_entry), int'(cfg.fp_exit), int'(cfg.fp_slope), int'(cfg.slope_en),
                      int'(cfg.fp_max_on), int'(cfg.fp_holdoff));
@@ -271,6 +277,7 @@ module tb_comp;
     cfg.ll_en      = chance(60);
     cfg.skip_en    = chance(40);
     cfg.period     = period_t'(range(360, 900));
+    cfg.ss_timeout = chance(40) ? 16'(range(0, 2)) : RST_SS_TIMEOUT;
     cfg.min_on     = 8'(range(0, 40));
     cfg.vref       = chance(5) ? 16'(range(0, 1700)) : 16'(range(1700, 12800));
     trunc_percent  = chance(30) ? 0 : range(5, 60);
@@ -366,7 +373,23 @@ module tb_comp;
         seen_state[u.state_before]++;
         state_before = state_prev;
         outstanding  = 1'b1;
+        if (mrm_ref_comp_get("ss_timeout") != 0) begin
+          timeout_q.push_back(cycle);
+          timeout_optional.push_back(1'b0);
+          seen_timeout++;
+        end
       end
+    end
+
+    // a timeout pulse seen in the accept cycle itself
+    if (timeout_unmatched == cycle) begin
+      if (timeout_q.size() > 0 && timeout_q[$] == cycle) begin
+        void'(timeout_q.pop_back());
+        void'(timeout_optional.pop_back());
+      end else begin
+        check("o_ss_timeout without a timeout", 1, 0);
+      end
+      timeout_unmatched = -1;
     end
     mrm_ref_comp_rail(cycle, int'(rail_run));
     mrm_ref_comp_ff(cycle, int'(ff_valid), int'(ff), int'(ff_stale));
@@ -392,6 +415,7 @@ module tb_comp;
       last_rail_stop = cycle;
       state_before   = LOOP_OFF;
       foreach (settle_queue[n]) settle_queue[n].disturbed = 1'b1;
+      foreach (timeout_optional[n]) timeout_optional[n] = 1'b1;
       foreach (duty_queue[n]) if (duty_queue[n].stop_cycle < 0) duty_queue[n].stop_cycle = cycle;
       if (duty_hold_valid && duty_hold.stop_cycle < 0) duty_hold.stop_cycle = cycle;
       if (outstanding && cycle - last_accept <= DUTY_LATENCY) seen_stop++;
@@ -441,6 +465,22 @@ module tb_comp;
         duty_hold_cycle = cycle;
         duty_hold_valid = 1'b1;
         outstanding     = 1'b0;
+      end
+    end
+
+    // soft-start timeout, one pulse within the update whose sample reached the count
+    while (timeout_q.size() > 0 && cycle - timeout_q[0] > DUTY_LATENCY) begin
+      if (!timeout_optional[0]) check("o_ss_timeout within the update", 0, 1);
+      void'(timeout_q.pop_front());
+      void'(timeout_optional.pop_front());
+    end
+    if (ss_timeout) begin
+      timeout_pulses++;
+      if (timeout_q.size() > 0) begin
+        void'(timeout_q.pop_front());
+        void'(timeout_optional.pop_front());
+      end else begin
+        timeout_unmatched = cycle;
       end
     end
 
@@ -718,6 +758,43 @@ module tb_comp;
     end
   endtask
 
+  // Soft start held in WAIT by phases that are not ready, with SS_TIMEOUT 1
+  task automatic timeout_episode();
+    longint timeouts_start = seen_timeout;
+    longint pulses_start   = timeout_pulses;
+    int     samples = 0;
+
+    for (int n = 0; n < 30; n++) begin
+      step();
+      check_outputs();
+      idle_inputs();
+      rail_run = 1'b0;
+      if (n == 20) begin
+        cfg.ss_timeout = 16'd1;
+        phases_ready   = 1'b0;
+      end
+      end_cycle();
+    end
+    while (samples < 300 || cycle - last_accept <= SETTLE) begin
+      step();
+      check_outputs();
+      idle_inputs();
+      rail_run = 1'b1;
+      if (cycle >= next_sample && samples < 300) begin
+        err_valid   = 1'b1;
+        err_raw     = -10'sd512;
+        err_filt    = -16'sd32768;
+        next_sample = cycle + 24;
+        samples++;
+      end
+      end_cycle();
+    end
+    phases_ready   = 1'b1;
+    cfg.ss_timeout = RST_SS_TIMEOUT;
+    check("timeouts of the held soft start", seen_timeout - timeouts_start, 1);
+    check("o_ss_timeout pulses of the held soft start", timeout_pulses - pulses_start, 1);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Twin run: closed loop with a designed bank and small e
   // ---------------------------------------------------------------------------
@@ -819,6 +896,7 @@ module tb_comp;
     cfg.fp_exit      = RST_FP_EXIT;
     cfg.vref         = RST_VREF;
     cfg.period       = RST_PERIOD;
+    cfg.ss_timeout   = RST_SS_TIMEOUT;
     cfg.min_on       = RST_MIN_ON;
     rst_n            = 1'b0;
     err_raw          = '0;
@@ -860,6 +938,9 @@ module tb_comp;
     seen_release   = 0;
     seen_trunc     = 0;
     seen_rv_lost   = 0;
+    seen_timeout   = 0;
+    timeout_pulses = 0;
+    timeout_unmatched = -1;
     duty_hold_valid = 1'b0;
     outstanding    = 1'b0;
     twin_phase     = 1'b0;
@@ -882,6 +963,7 @@ module tb_comp;
 
     random_run(RANDOM_UPDATES / 2);
     stale_episode();
+    timeout_episode();
 
     // synchronous reset in the middle of the run
     step();
@@ -897,6 +979,8 @@ module tb_comp;
     drop_history = '{0, 0, 0, 0};
     outstanding  = 1'b0;
     duty_hold_valid = 1'b0;
+    timeout_q.delete();
+    timeout_optional.delete();
     ff_stale     = 1'b1;
     rv_ok        = 1'b0;
     rv_ok_due    = 1'b0;
@@ -930,7 +1014,8 @@ module tb_comp;
              seen_sat);
     $display("hand-overs %0d, loop closings %0d, release presets %0d, closed updates with T %0d, RV losses %0d",
              seen_handover, seen_close, seen_release, seen_trunc, seen_rv_lost);
-    $display("rail stops during an update %0d", seen_stop);
+    $display("rail stops during an update %0d, soft-start timeouts %0d (%0d pulses)", seen_stop,
+             seen_timeout, timeout_pulses);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "compensator unit bench failed");
     $finish;
