@@ -26,7 +26,7 @@ timed = mkdir -p $(WALL_TIME) && /usr/bin/time -f '$(1) %e s' -o $(WALL_TIME)/$(
 
 include tools/tools.mk
 
-.PHONY: all lint test test-verilator elab synth pnr equiv gls mutants formal clean
+.PHONY: all lint test test-verilator coverage elab synth pnr equiv gls mutants formal clean
 
 all: lint test elab
 
@@ -44,7 +44,13 @@ test:
 	SIM_RUN=$(SIM_RUN) BUILD_DIR=$(CURDIR)/$(BUILD)/test dv/run_tests.sh dv/tests/cases/tests.txt '$(TESTS)'
 
 test-verilator:
-	SIM_RUN=dv/vl_sim.sh BUILD_DIR=$(CURDIR)/$(BUILD)/test-vl dv/run_tests.sh dv/tests/cases/tests.txt '$(TESTS)'
+	BUILD_DIR=$(CURDIR)/$(BUILD)/verilator dv/vl_list.sh dv/tests/cases/tests.txt '$(TESTS)'
+
+# ---------------------------------------------------------------------------
+# Coverage: the whole list in Verilator from the same builds, then the report
+# ---------------------------------------------------------------------------
+coverage:
+	BUILD_DIR=$(CURDIR)/$(BUILD)/verilator dv/coverage/run.sh dv/tests/cases/tests.txt
 
 # ---------------------------------------------------------------------------
 # Mutants: deliberate one-line faults, each run against its test in a copy

@@ -245,8 +245,8 @@ integrator freezes in any of these cases:
 An update is high when its Draw exceeds DUTY_MAX or its u is at the positive
 limit 2^23 - 1. It is low when its Draw is below DUTY_MIN, when its onepu is
 zero or less (section 5.4), or when skip mode is on (section 9.3) and
-``Draw * PERIOD < MIN_ON << 16``, so that every pulse would be skipped and a
-lower u would have no effect. The flags of update n stand through any
+``Draw * PERIOD < max(MIN_ON - 1, 0) << 16``, so that even with the dither
+carry every pulse would be skipped and a lower u would have no effect. The flags of update n stand through any
 re-initialization at its end, the hand-over preset clears them, and OFF clears
 them.
 
@@ -255,8 +255,13 @@ Protection keeps, for every phase p, a truncation run flag. A cycle in which
 clears it when ``i_truncated[p]`` was high in no cycle from the previous
 period start of p up to and including this one. It is cleared in every cycle
 in which p is not in the switching set, and this clear wins over a set. Each rule takes effect in the
-next cycle. T[n] is set when, in the cycle in which sample n is accepted, the
-run flag of some phase is set or ``i_truncated`` of some phase is high.
+next cycle. A phase is limited in a cycle when its run flag is set or its
+``i_truncated`` is high. T[n] is set when, in the cycle in which sample n is
+accepted, at least one phase is ON at full weight (phase state ON,
+``i_phase_on``) and every such phase is limited. A phase that one low limit
+holds in overcurrent therefore does not stop the integrator while the other
+phases can still take the load, and a phase still ramping in does not release
+the freeze of an overload.
 Protection registers it in that cycle and presents it from the next
 (``o_trunc_flag``). A truncated pulse delivers less than the duty command, so
 the integrator would otherwise wind up through an overload and overshoot on
@@ -352,10 +357,12 @@ Each SS_CLOSED update first sets its target offset and then runs the law of
 sections 5.2 to 5.4 with it. The output lags the target by
 ``lag = s * (ed[n] - tgt[n-1])``, where s is the sign of tgt[n-1] (+1 when the
 target lies below the setpoint). The target holds when T[n] is set or when
-lag exceeds 2 x tstep, and otherwise moves by tstep towards zero without
-passing it. A target that is already zero stays zero. The update is the last
-closed-ramp update when its tgt is zero and |e[n]| is at most
-max(2 x tstep, 64), the larger of two ramp steps and one raw ADC code.
+lag exceeds the band ``B = max(16 x tstep, 1024)``, and otherwise moves by
+tstep towards zero without passing it. A target that is already zero stays
+zero. The update is the last closed-ramp update when its tgt is zero, T[n] is
+clear and |e[n]| is at most B. B is at least 8 mV, well inside the UV and OV
+thresholds, and wide enough that a bank with a slow integrator, which leaves a
+few millivolts of tracking error in diode emulation, still finishes the ramp.
 
 The hold keeps the target within reach of an output whose current is limited,
 and lets a pre-biased output above the setpoint come down at the rate of its
@@ -374,7 +381,11 @@ CLOSED.
 The duty of a lightly loaded phase in diode emulation is lower than the duty
 of continuous conduction, so when SKIP_EN is clear the last closed-ramp update
 is followed by a second preset that raises u to the measured output where it
-is lower.
+is lower. While the target climbs, P carries a share of u that belongs to the
+ramp rate, and it would leave with the ramp. The last closed-ramp update
+therefore also re-initializes the loop as a bank change does (section 5.8),
+with the u'[n] of the second preset, whatever SKIP_EN says, so that the
+integrator takes over the operating point.
 
 ``I[n] = sat((um[n] << 12) - (P[n] << 4), 36)`` when um[n] > u[n]
 
@@ -389,9 +400,13 @@ at its end. Updates in OFF, WAIT and SS_OPEN report zero for both.
 SS_STEP is u16, and zero acts as one, in the ramp and in tstep.
 
 Soft start must end in time. The compensator counts the accepted samples from
-the cycle the loop leaves OFF. When the count reaches SS_TIMEOUT x 256 while
-the loop is not CLOSED, it raises ``o_ss_timeout`` for one cycle, and
-protection latches the rail cause SS_TIMEOUT (section 11.2). An SS_TIMEOUT of
+the cycle the loop leaves OFF, the sample of the last closed-ramp update
+included. When a sample accepted outside OFF and CLOSED brings the count to
+exactly SS_TIMEOUT x 256, it raises ``o_ss_timeout`` for one cycle, the cycle
+after the accept, and protection latches the rail cause SS_TIMEOUT (section
+11.2). SS_TIMEOUT is read in each accept cycle, so a value written below the
+present count takes effect at the next soft start. PERIOD and MIN_ON in the
+low flag of section 5.3 are the register values of the accept cycle. An SS_TIMEOUT of
 zero never times out. The reset value, 64, allows 16,384 updates (1.64 ms),
 which covers the ramp at the reset SS_STEP, the wake of the slowest stage and
 the discharge of a 0.9 V pre-bias by a light load. An output that another
@@ -579,7 +594,7 @@ been accepted since the last time it went stale.
 The usable set is the populated mask less every phase with a latched fault
 (``i_usable``). Rank r is the r-th usable phase by index, counting from zero.
 The switching count target N is held between N_MIN and the smaller of N_CFG
-and the usable count. In fixed mode N equals that upper limit. In automatic
+and the usable count, and the upper limit wins when N_MIN is above it. In fixed mode N equals that upper limit. In automatic
 mode the estimate sets it (section 8.5). A rank that a hint pre-activates
 (``i_prearm``) is wanted, so N is at least one more than the highest such
 rank, within the usable count. A rank that a hint holds (``i_hold``) is never
