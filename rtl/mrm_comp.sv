@@ -40,6 +40,7 @@ module mrm_comp
     output loop_state_e        o_loop_state,
     output logic               o_fast,
     output logic               o_ss_skip,
+    output logic               o_ss_timeout,
     // Observed by the testbench and telemetry
     output logic               o_e_valid,
     output err_t               o_e,
@@ -228,24 +229,26 @@ module mrm_comp
   assign ed_new = e_in_range ? err_t'(e_sum) : e_sum[ESUM_W-1] ? err_t'(E_MIN) : err_t'(E_MAX);
 
   // Every configuration value an update uses is taken with its sample
-  err_t                  ed_r;
-  verr_t                 err_raw_r;
-  droop_t                droop_used_r;
-  ff_t                   ff_used_r;
-  rv_t                   rv_used_r;
-  duty_t                 duty_min_r;
-  duty_t                 duty_max_r;
-  u16_t                  ss_step_r;
-  logic   [VREF_E_W-1:0] vref_e_r;
-  logic                  skip_en_r;
-  logic                  slope_en_r;
-  u16_t                  fp_entry_r;
-  s16_t                  fp_exit_r;
-  u16_t                  fp_slope_r;
-  u16_t                  fp_max_on_r;
-  u16_t                  fp_holdoff_r;
-  logic                  trunc_r;
-  logic                  e_valid_r;
+  err_t                   ed_r;
+  verr_t                  err_raw_r;
+  droop_t                 droop_used_r;
+  ff_t                    ff_used_r;
+  rv_t                    rv_used_r;
+  duty_t                  duty_min_r;
+  duty_t                  duty_max_r;
+  u16_t                   ss_step_r;
+  logic    [VREF_E_W-1:0] vref_e_r;
+  logic                   skip_en_r;
+  period_t                period_r;
+  logic    [  MINT_W-1:0] min_on_r;
+  logic                   slope_en_r;
+  u16_t                   fp_entry_r;
+  s16_t                   fp_exit_r;
+  u16_t                   fp_slope_r;
+  u16_t                   fp_max_on_r;
+  u16_t                   fp_holdoff_r;
+  logic                   trunc_r;
+  logic                   e_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -259,6 +262,8 @@ module mrm_comp
       ss_step_r    <= '0;
       vref_e_r     <= '0;
       skip_en_r    <= 1'b0;
+      period_r     <= '0;
+      min_on_r     <= '0;
       slope_en_r   <= 1'b0;
       fp_entry_r   <= '0;
       fp_exit_r    <= '0;
@@ -280,6 +285,8 @@ module mrm_comp
         ss_step_r    <= (i_cfg.ss_step == '0) ? 16'd1 : i_cfg.ss_step;
         vref_e_r     <= VREF_E_W'(i_cfg.vref) * VREF_E_W'(VREF_TO_E);
         skip_en_r    <= i_cfg.skip_en;
+        period_r     <= i_cfg.period;
+        min_on_r     <= i_cfg.min_on;
         slope_en_r   <= i_cfg.slope_en;
         fp_entry_r   <= i_cfg.fp_entry;
         fp_exit_r    <= i_cfg.fp_exit;
@@ -315,6 +322,7 @@ module mrm_comp
       .i_ff_stale    (i_ff_stale),
       .i_rv_ok       (i_rv_ok),
       .i_ss_step     (i_cfg.ss_step),
+      .i_ss_timeout  (i_cfg.ss_timeout),
       .i_accept      (accept),
       .i_err_raw     (i_err_raw),
       .i_busy        (busy),
@@ -332,7 +340,8 @@ module mrm_comp
       .o_stopped     (stopped),
       .o_e           (e_now),
       .o_clear       (state_clear),
-      .o_ss_skip     (o_ss_skip)
+      .o_ss_skip     (o_ss_skip),
+      .o_ss_timeout  (o_ss_timeout)
   );
 
   assign o_loop_state = loop_state;
@@ -518,6 +527,7 @@ module mrm_comp
   // ---------------------------------------------------------------------------
   logic draw_hi;
   logic draw_lo;
+  logic skip_low;
 
   mrm_comp_law u_law (
       .i_clk        (i_clk),
@@ -539,6 +549,7 @@ module mrm_comp
       .i_prod       (prod_r),
       .i_draw_hi    (draw_hi),
       .i_draw_lo    (draw_lo),
+      .i_skip_low   (skip_low),
       .o_e1         (e1),
       .o_e2         (e2),
       .o_p1         (p1),
@@ -592,6 +603,38 @@ module mrm_comp
 
   assign o_duty_valid = duty_valid_r;
   assign o_duty       = duty_r;
+
+  // ---------------------------------------------------------------------------
+  // Pulse below MIN_ON in skip mode
+  // ---------------------------------------------------------------------------
+  // The flag is ready one step after the duty, ahead of its use in the next
+  // update and in a re-initialization.
+  localparam int PULSE_W = DUTY_W + PERIOD_W;
+
+  duty_t               draw_r;
+  logic                skip_mode_r;
+  logic  [PULSE_W-1:0] pulse_full;
+  logic                skip_low_r;
+
+  assign pulse_full = PULSE_W'(draw_r) * PULSE_W'(period_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      draw_r      <= '0;
+      skip_mode_r <= 1'b0;
+      skip_low_r  <= 1'b0;
+    end else begin
+      if (update_done) begin
+        draw_r      <= draw;
+        skip_mode_r <= skip_en_r || (mode != LOOP_CLOSED);
+      end
+      if (update_end) begin
+        skip_low_r <= skip_mode_r && (pulse_full < (PULSE_W'(min_on_r) << DUTY_W));
+      end
+    end
+  end
+
+  assign skip_low = skip_low_r;
 
   // ---------------------------------------------------------------------------
   // Coefficient banks

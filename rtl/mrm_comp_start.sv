@@ -14,6 +14,7 @@ module mrm_comp_start
     input  logic                     i_ff_stale,
     input  logic                     i_rv_ok,
     input  u16_t                     i_ss_step,
+    input  u16_t                     i_ss_timeout,
     // Update sequencer
     input  logic                     i_accept,
     input  verr_t                    i_err_raw,
@@ -33,11 +34,15 @@ module mrm_comp_start
     output logic                     o_stopped,
     output err_t                     o_e,
     output logic                     o_clear,
-    output logic                     o_ss_skip
+    output logic                     o_ss_skip,
+    output logic                     o_ss_timeout
 );
 
   localparam int RAMP_ONE = 1 << 16;
-  localparam int LAG_W = TSTEP_W + 3;
+  localparam int LAG_W = TSTEP_W + 6;
+  localparam int BAND_MIN = 1024;
+  localparam int BAND_SHIFT = 4;
+  localparam int SS_COUNT_W = 24;
   localparam int DIFF_W = E_W + 1;
   localparam int WINDOW_MAX = -ERR_WINDOW_MIN - 1;
   localparam logic signed [DIFF_W-1:0] E_MAX = DIFF_W'((1 << (E_W - 1)) - 1);
@@ -204,12 +209,15 @@ module mrm_comp_start
   tgt_t                     tgt_move_r;
   lag_t                     lag_bound_r;
   tstep_t                   tstep_r;
+  lag_t                     band_r;
   err_t                     e_r;
+  logic                     trunc_r;
   logic                     last_r;
 
   logic                     tgt_pos;
   lag_t                     tgt_wide;
   lag_t                     tstep_wide;
+  lag_t                     band;
   lag_t                     lag_bound;
   tgt_t                     tgt_move;
   logic                     lag_hold;
@@ -222,10 +230,12 @@ module mrm_comp_start
   tgt_t                     tgt_start;
   logic signed [     E_W:0] e_abs;
 
-  assign tgt_pos    = !tgt_r[TGT_W-1] && (tgt_r != '0);
-  assign tgt_wide   = LAG_W'(tgt_r);
+  assign tgt_pos = !tgt_r[TGT_W-1] && (tgt_r != '0);
+  assign tgt_wide = LAG_W'(tgt_r);
   assign tstep_wide = LAG_W'(tstep_r);
-  assign lag_bound  = tgt_pos ? tgt_wide + (tstep_wide <<< 1) : tgt_wide - (tstep_wide <<< 1);
+  assign band       = ((tstep_wide <<< BAND_SHIFT) > lag_t'(BAND_MIN)) ? (tstep_wide <<< BAND_SHIFT) :
+      lag_t'(BAND_MIN);
+  assign lag_bound = tgt_pos ? tgt_wide + band_r : tgt_wide - band_r;
 
   always_comb begin
     tgt_move = '0;
@@ -238,9 +248,11 @@ module mrm_comp_start
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      band_r      <= lag_t'(BAND_MIN);
       lag_bound_r <= '0;
       tgt_move_r  <= '0;
     end else begin
+      band_r      <= band;
       lag_bound_r <= lag_bound;
       tgt_move_r  <= tgt_move;
     end
@@ -266,6 +278,7 @@ module mrm_comp_start
       tgt_new_r <= '0;
       tstep_r   <= '0;
       e_r       <= '0;
+      trunc_r   <= 1'b0;
       last_r    <= 1'b0;
     end else begin
       if (clear_now) begin
@@ -275,11 +288,12 @@ module mrm_comp_start
 
       if (i_step == comp_step_t'(COMP_STEP_E)) begin
         e_r       <= (mode_r == LOOP_SS_CLOSED) ? e_closed : i_ed;
+        trunc_r   <= i_trunc;
         tgt_new_r <= (mode_r == LOOP_SS_CLOSED) ? tgt_closed : '0;
       end
       if (i_step == comp_step_t'(COMP_STEP_B0)) begin
-        last_r <= (mode_r == LOOP_SS_CLOSED) && (tgt_new_r == '0) &&
-            (LAG_W'(e_abs) <= (tstep_wide <<< 1));
+        last_r <= (mode_r == LOOP_SS_CLOSED) && (tgt_new_r == '0) && !trunc_r &&
+            (LAG_W'(e_abs) <= band_r);
       end
 
       if (update_done && !stopped) begin
@@ -297,6 +311,32 @@ module mrm_comp_start
 
   assign o_e    = e_r;
   assign o_last = last_r;
+
+  // ---------------------------------------------------------------------------
+  // Soft-start timeout
+  // ---------------------------------------------------------------------------
+  logic [SS_COUNT_W-1:0] ss_count_r;
+  logic [SS_COUNT_W-1:0] ss_count_inc;
+  logic                  ss_timeout_r;
+
+  assign ss_count_inc = ss_count_r + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ss_count_r   <= '0;
+      ss_timeout_r <= 1'b0;
+    end else begin
+      ss_timeout_r <= i_accept && (state_r != LOOP_OFF) && (state_r != LOOP_CLOSED) &&
+          (i_ss_timeout != '0) && (ss_count_inc == {i_ss_timeout, 8'd0});
+      if (state_r == LOOP_OFF) begin
+        ss_count_r <= '0;
+      end else if (i_accept && (ss_count_r != '1)) begin
+        ss_count_r <= ss_count_inc;
+      end
+    end
+  end
+
+  assign o_ss_timeout = ss_timeout_r;
 
   // ---------------------------------------------------------------------------
   // Loop state and soft-start skip
@@ -387,6 +427,14 @@ module mrm_comp_start
        (tgt_r[TGT_W-1] ? -LAG_W'(tgt_r) : LAG_W'(tgt_r))));
   a_done_on_target :
   assert property ($rose(in_closed) |-> (tgt_r == '0));
+  a_band_floor :
+  assert property (band_r >= lag_t'(BAND_MIN));
+
+  // Soft-start timeout
+  a_timeout_once :
+  assert property (o_ss_timeout |=> !o_ss_timeout);
+  a_timeout_not_closed :
+  assert property (o_ss_timeout |-> $past(!in_closed && (state_r != LOOP_OFF)));
 `endif
 
 endmodule

@@ -267,7 +267,7 @@ module mrm_dpwm
   logic skip_mode;
 
   // Diode emulation through the whole start-up
-  assign skip_mode = i_cfg.skip_en || (i_loop_state inside {LOOP_WAIT, LOOP_SS, LOOP_SS_CLOSED});
+  assign skip_mode = i_cfg.skip_en || (i_loop_state != LOOP_CLOSED);
 
   for (genvar p = 0; p < NPH; p++) begin : g_chan
     mrm_dpwm_chan u_chan (

@@ -298,6 +298,7 @@ package mrm_pkg;
   // Protection causes
   // ---------------------------------------------------------------------------
   typedef struct packed {
+    logic ss_timeout;
     logic no_phase;
     logic vin_uv;
     logic uv;

@@ -25,9 +25,11 @@ module mrm_protect
     input  logic         [NPH-1:0] i_period_start,
     input  logic         [NPH-1:0] i_truncated,
     input  logic         [NPH-1:0] i_switching,
+    input  logic         [NPH-1:0] i_phase_on,
     // Compensator
     input  logic                   i_accept,
     output logic                   o_trunc_flag,
+    input  logic                   i_ss_timeout,
     input  logic         [NPH-1:0] i_evt_wake_timeout,
     input  logic         [NPH-1:0] i_evt_ready_stuck,
     input  logic         [NPH-1:0] i_evt_ready_lost,
@@ -51,6 +53,7 @@ module mrm_protect
   localparam int VINUV_W = VINF_W + 1;
   localparam int OV_W = VERR_W + 2;
   localparam int OV_MARGIN = 20;
+  localparam int OV_CEILING = 510;
 
   typedef logic [COUNT_W-1:0] count_t;
 
@@ -124,6 +127,7 @@ module mrm_protect
   // ---------------------------------------------------------------------------
   logic [NPH-1:0] trunc_run_r;
   logic [NPH-1:0] trunc_run_nxt;
+  logic [NPH-1:0] limited;
   logic           trunc_flag_r;
 
   // A run ends at a period start after a period without truncation, the
@@ -143,6 +147,10 @@ module mrm_protect
     end
   end
 
+  // Only phases ON at full weight decide the flag, so that one phase held by
+  // its own limit does not freeze a loop that the others still serve
+  assign limited = trunc_run_r | i_truncated;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       trunc_run_r  <= '0;
@@ -150,7 +158,7 @@ module mrm_protect
     end else begin
       trunc_run_r <= trunc_run_nxt;
       if (i_accept) begin
-        trunc_flag_r <= (trunc_run_r != '0) || (i_truncated != '0);
+        trunc_flag_r <= (i_phase_on != '0) && ((i_phase_on & ~limited) == '0);
       end
     end
   end
@@ -201,37 +209,41 @@ module mrm_protect
   logic   err_below;
 
   // Soft start may hold a pre-biased output, so its OV threshold starts from
-  // the level seen as the open ramp begins
+  // the first sample seen after the loop leaves OFF
   typedef logic signed [OV_W-1:0] ov_t;
 
-  loop_state_e loop_prev_r;
-  verr_t       raw_last_r;
-  verr_t       raw_seen;
-  ov_t         prebias_r;
-  logic        enter_open;
-  logic        soft_start;
-  logic        err_over;
+  logic prebias_seen_r;
+  ov_t  ov_soft_r;
+  ov_t  ov_base;
+  ov_t  ov_lift;
+  ov_t  ov_soft_new;
+  ov_t  ov_limit;
+  logic err_over;
 
-  // raw > max(OV_TH, prebias) as two compares. A sample in the entry cycle
-  // sets the prebias itself and so never lies above it.
-  assign enter_open = (i_loop_state == LOOP_SS) && (loop_prev_r != LOOP_SS);
-  assign soft_start = (i_loop_state == LOOP_SS) || (i_loop_state == LOOP_SS_CLOSED);
-  assign raw_seen   = i_err_valid ? i_err_raw : raw_last_r;
-  assign err_over   = err_above && (!soft_start || (!enter_open && (OV_W'(i_err_raw) > prebias_r)));
+  assign ov_base = ov_t'(i_cfg.ov_th);
+  assign ov_lift = ov_t'(i_err_raw) + ov_t'(OV_MARGIN);
+  assign ov_soft_new = (ov_lift > ov_base) ?
+      ((ov_lift > ov_t'(OV_CEILING)) ? ov_t'(OV_CEILING) : ov_lift) :
+      ((ov_base > ov_t'(OV_CEILING)) ? ov_t'(OV_CEILING) : ov_base);
+
+  always_comb begin
+    ov_limit = ov_base;
+    if (i_loop_state != LOOP_CLOSED) begin
+      ov_limit = prebias_seen_r ? ov_soft_r : ov_soft_new;
+    end
+  end
+
+  assign err_over = ov_t'(i_err_raw) > ov_limit;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      loop_prev_r <= LOOP_OFF;
-      raw_last_r  <= '0;
-      prebias_r   <= '0;
-    end else begin
-      loop_prev_r <= i_loop_state;
-      if (enter_open) begin
-        prebias_r <= OV_W'(raw_seen) + ov_t'(OV_MARGIN);
-      end
-      if (i_err_valid) begin
-        raw_last_r <= i_err_raw;
-      end
+      prebias_seen_r <= 1'b0;
+      ov_soft_r      <= '0;
+    end else if (i_loop_state == LOOP_OFF) begin
+      prebias_seen_r <= 1'b0;
+    end else if (i_err_valid && !prebias_seen_r) begin
+      prebias_seen_r <= 1'b1;
+      ov_soft_r      <= ov_soft_new;
     end
   end
 
@@ -241,13 +253,13 @@ module mrm_protect
   assign uv_need   = (i_cfg.uv_count == '0) ? count_t'(1) : i_cfg.uv_count;
 
   // Undervoltage runs count only while the loop is closed, and overvoltage
-  // runs only while it switches
+  // runs outside OFF
   always_comb begin
     ov_count_nxt = ov_count_r;
     uv_count_nxt = uv_count_r;
 
     if (i_err_valid) begin
-      if (!err_over || (i_loop_state == LOOP_OFF) || (i_loop_state == LOOP_WAIT)) begin
+      if (!err_over || (i_loop_state == LOOP_OFF)) begin
         ov_count_nxt = '0;
       end else if (ov_count_r != '1) begin
         ov_count_nxt = ov_count_r + 1'b1;
@@ -309,11 +321,12 @@ module mrm_protect
   logic        rail_trip_r;
 
   always_comb begin
-    rail_cond.ov       = ov_count_nxt >= ov_need;
-    rail_cond.uv       = uv_count_nxt >= uv_need;
-    rail_cond.vin_uv   = vin_uv_r;
-    rail_cond.no_phase = o_usable == '0;
-    rail_set           = i_cfg.rail_en ? rail_cond : '0;
+    rail_cond.ov         = ov_count_nxt >= ov_need;
+    rail_cond.uv         = uv_count_nxt >= uv_need;
+    rail_cond.vin_uv     = vin_uv_r;
+    rail_cond.no_phase   = o_usable == '0;
+    rail_cond.ss_timeout = i_ss_timeout;
+    rail_set             = i_cfg.rail_en ? rail_cond : '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -351,10 +364,16 @@ module mrm_protect
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_accept |=> $stable(o_trunc_flag));
   a_trunc_flag_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_accept && (i_truncated != '0) |=> o_trunc_flag);
+      i_accept && (i_phase_on != '0) && ((i_phase_on & ~i_truncated) == '0) |=> o_trunc_flag);
   a_ov_quiet_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_err_valid && (i_loop_state inside {LOOP_OFF, LOOP_WAIT}) |=> (ov_count_r == '0));
+      i_err_valid && (i_loop_state == LOOP_OFF) |=> (ov_count_r == '0));
+  a_ov_soft_ceiling :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      prebias_seen_r |-> (ov_soft_r <= ov_t'(OV_CEILING)) && (ov_soft_r >= ov_t'(-(1 <<< (VERR_W - 1)))));
+  a_trunc_flag_needs_on :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_accept && (i_phase_on == '0) |=> !o_trunc_flag);
 
   a_drive_needs_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_drive_ok != '0) |-> o_rail_run);

@@ -151,6 +151,7 @@ package mrm_reg_pkg;
     // Compensator
     u16_t                      vref;
     u16_t                      ss_step;
+    u16_t                      ss_timeout;
     u16_t                      rll;
     logic [2*NPH-1:0]          bank_map;
     coef_set_t                 coef_shadow;
@@ -204,6 +205,7 @@ package mrm_reg_pkg;
   localparam duty_t               RST_DUTY_MAX     = 16'h4000;
   localparam u16_t                RST_VREF         = 16'd9600;
   localparam u16_t                RST_SS_STEP      = 16'd64;
+  localparam u16_t                RST_SS_TIMEOUT   = 16'd64;
   localparam u16_t                RST_FP_ENTRY     = 16'hFFFF;
   localparam s16_t                RST_FP_EXIT      = 16'sd0;
   localparam u16_t                RST_FP_SLOPE     = 16'hFFFF;

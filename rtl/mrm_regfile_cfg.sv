@@ -46,6 +46,7 @@ module mrm_regfile_cfg
     cfg.duty_max      = RST_DUTY_MAX;
     cfg.vref          = RST_VREF;
     cfg.ss_step       = RST_SS_STEP;
+    cfg.ss_timeout    = RST_SS_TIMEOUT;
     cfg.fp_entry      = RST_FP_ENTRY;
     cfg.fp_exit       = RST_FP_EXIT;
     cfg.fp_slope      = RST_FP_SLOPE;
@@ -92,7 +93,7 @@ module mrm_regfile_cfg
       A_MIN_TIME:              view.data[15:0] = {cfg.min_off, cfg.min_on};
       A_DUTY_LIM:              view.data = {cfg.duty_max, cfg.duty_min};
       A_VREF:                  view.data[15:0] = cfg.vref;
-      A_SS_STEP:               view.data[15:0] = cfg.ss_step;
+      A_SS_STEP:               view.data = {cfg.ss_timeout, cfg.ss_step};
       A_RLL:                   view.data[15:0] = cfg.rll;
       A_BANK_MAP:              view.data[2*NPH-1:0] = cfg.bank_map;
       A_COEF_BASE + 12'h000:   view.data = sign_extend(DATA_W'(cfg.coef_shadow.ki), COEF_W);
@@ -157,7 +158,7 @@ module mrm_regfile_cfg
       A_MIN_TIME:              {result.min_off, result.min_on} = data[15:0];
       A_DUTY_LIM:              {result.duty_max, result.duty_min} = data;
       A_VREF:                  result.vref = data[15:0];
-      A_SS_STEP:               result.ss_step = data[15:0];
+      A_SS_STEP:               {result.ss_timeout, result.ss_step} = data;
       A_RLL:                   result.rll = data[15:0];
       A_BANK_MAP:              result.bank_map = data[2*NPH-1:0];
       A_COEF_BASE + 12'h000:   result.coef_shadow.ki = data[COEF_W-1:0];

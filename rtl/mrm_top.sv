@@ -143,6 +143,7 @@ module mrm_top
   loop_state_e                    loop_state;
   logic                           fast;
   logic                           ss_skip;
+  logic                           ss_timeout;
   logic                           e_valid;
   err_t                           e_value;
   droop_t                         droop;
@@ -180,6 +181,7 @@ module mrm_top
   logic [NPH-1:0]                 evt_ready_stuck;
   logic [NPH-1:0]                 evt_ready_lost;
   logic [NPH-1:0][2:0]            phase_state;
+  logic [NPH-1:0]                 phase_on;
   logic [NPH-1:0][WEIGHT_W-1:0]   weight;
   logic [NPH-1:0][WAKE_LAT_W-1:0] wake_lat;
   itot_t                          est;
@@ -389,6 +391,7 @@ module mrm_top
       .o_loop_state      (loop_state),
       .o_fast            (fast),
       .o_ss_skip         (ss_skip),
+      .o_ss_timeout      (ss_timeout),
       .o_e_valid         (e_valid),
       .o_e               (e_value),
       .o_droop           (droop),
@@ -495,6 +498,13 @@ module mrm_top
   // ---------------------------------------------------------------------------
   // Protection
   // ---------------------------------------------------------------------------
+  // Phases ON at full weight
+  always_comb begin
+    for (int p = 0; p < NPH; p++) begin
+      phase_on[p] = phase_state[p] == 3'(PH_ON);
+    end
+  end
+
   mrm_protect u_protect (
       .i_clk             (i_clk),
       .i_rst_n           (rst_n),
@@ -512,8 +522,10 @@ module mrm_top
       .i_period_start    (period_start),
       .i_truncated       (truncated),
       .i_switching       (switching),
+      .i_phase_on        (phase_on),
       .i_accept          (comp_accept),
       .o_trunc_flag      (trunc_flag),
+      .i_ss_timeout      (ss_timeout),
       .i_evt_wake_timeout(evt_wake_timeout),
       .i_evt_ready_stuck (evt_ready_stuck),
       .i_evt_ready_lost  (evt_ready_lost),
