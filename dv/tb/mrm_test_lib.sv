@@ -290,7 +290,7 @@ module mrm_test_lib
     wr(A_PERIOD, data_t'(period));
     wr(A_MIN_TIME, data_t'(min_time));
     wr(A_DUTY_LIM, data_t'(duty_lim));
-    wr(A_SS_STEP, data_t'(ss_step));
+    wr(A_SS_STEP, {RST_SS_TIMEOUT, 16'(ss_step)});
     wr(A_RLL, data_t'(rll));
     wr(A_FP_ENTRY, data_t'(fp_entry));
     wr(A_FP_EXIT, data_t'(fp_exit) & 32'hFFFF);

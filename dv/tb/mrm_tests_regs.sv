@@ -35,7 +35,7 @@ module mrm_tests_regs
       '{A_MIN_TIME, 32'h0000_120B},
       '{A_DUTY_LIM, 32'h4000_0000},
       '{A_VREF, 32'd9600},
-      '{A_SS_STEP, 32'd64},
+      '{A_SS_STEP, 32'h0040_0040},
       '{A_RLL, 32'h0},
       '{A_BANK_MAP, 32'h0},
       '{A_COEF_COMMIT, 32'h0},

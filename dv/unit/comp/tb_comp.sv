@@ -58,6 +58,7 @@ module tb_comp;
   ufix_t              integ;
   logic        [15:0] drop_count;
   logic               coef_pending;
+  logic               ss_timeout;
 
   always #5 clk = ~clk;
 
@@ -90,6 +91,7 @@ module tb_comp;
       .o_loop_state      (loop_state),
       .o_fast            (fast),
       .o_ss_skip         (ss_skip),
+      .o_ss_timeout      (ss_timeout),
       .o_e_valid         (e_valid),
       .o_e               (e_value),
       .o_droop           (droop),

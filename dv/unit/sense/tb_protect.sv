@@ -29,6 +29,7 @@ module tb_protect;
   localparam int R_UV = 1;
   localparam int R_VIN_UV = 2;
   localparam int R_NONE = 3;
+  localparam int R_SS_TIMEOUT = 4;
 
   // ---------------------------------------------------------------------------
   // Design under test
@@ -49,8 +50,10 @@ module tb_protect;
   logic         [NPH-1:0] period_start;
   logic         [NPH-1:0] truncated;
   logic         [NPH-1:0] switching;
+  logic         [NPH-1:0] phase_on;
   logic                   accept;
   logic                   trunc_flag;
+  logic                   ss_timeout;
   logic         [NPH-1:0] evt_wake_timeout;
   logic         [NPH-1:0] evt_ready_stuck;
   logic         [NPH-1:0] evt_ready_lost;
@@ -84,8 +87,10 @@ module tb_protect;
       .i_period_start    (period_start),
       .i_truncated       (truncated),
       .i_switching       (switching),
+      .i_phase_on        (phase_on),
       .i_accept          (accept),
       .o_trunc_flag      (trunc_flag),
+      .i_ss_timeout      (ss_timeout),
       .i_evt_wake_timeout(evt_wake_timeout),
       .i_evt_ready_stuck (evt_ready_stuck),
       .i_evt_ready_lost  (evt_ready_lost),
@@ -113,37 +118,37 @@ module tb_protect;
   // are seen in the next cycle. A level cause (stage fault, Vin undervoltage,
   // no phase, a voltage run that has reached its count) latches at every edge
   // at which it holds. Drive permissions follow the inputs of their own cycle.
-  longint                cycle;
-  int                    passed;
-  int                    failed;
+  longint           cycle;
+  int               passed;
+  int               failed;
 
-  bit          [NPH-1:0] m_oc;
-  int                    m_run             [NPH];
-  bit          [NPH-1:0] m_seen;
-  bit          [    4:0] m_phase           [NPH];
-  int                    m_ov_run;
-  int                    m_uv_run;
-  bit                    m_above;
-  bit                    m_vin_uv;
-  bit          [    3:0] m_rail;
-  bit                    m_trip;
-  bit          [NPH-1:0] m_trunc_run;
-  bit                    m_trunc_flag;
-  loop_state_e           m_loop_prev;
-  int                    m_raw_last;
-  int                    m_prebias;
-  int                    seen_trunc_flag;
-  int                    seen_prebias_hold;
+  bit     [NPH-1:0] m_oc;
+  int               m_run              [NPH];
+  bit     [NPH-1:0] m_seen;
+  bit     [    4:0] m_phase            [NPH];
+  int               m_ov_run;
+  int               m_uv_run;
+  bit               m_above;
+  bit               m_vin_uv;
+  bit     [    4:0] m_rail;
+  bit               m_trip;
+  bit     [NPH-1:0] m_trunc_run;
+  bit               m_trunc_flag;
+  bit               m_prebias_seen;
+  int               m_prebias;
+  int               seen_trunc_flag;
+  int               seen_prebias_hold;
 
-  int                    oc_latency_max;
-  int                    seen_oc_latch;
-  int                    seen_ov_latch;
-  int                    seen_uv_latch;
-  int                    seen_vin_latch;
-  int                    seen_none_latch;
-  int                    seen_force_low;
-  int                    seen_set_wins;
-  int                    choice;
+  int               oc_latency_max;
+  int               seen_oc_latch;
+  int               seen_ov_latch;
+  int               seen_uv_latch;
+  int               seen_vin_latch;
+  int               seen_none_latch;
+  int               seen_timeout_latch;
+  int               seen_force_low;
+  int               seen_set_wins;
+  int               choice;
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -155,19 +160,18 @@ module tb_protect;
   endfunction
 
   function automatic void model_reset();
-    m_oc         = '0;
-    m_seen       = '0;
-    m_ov_run     = 0;
-    m_uv_run     = 0;
-    m_above      = 1'b0;
-    m_vin_uv     = 1'b1;
-    m_rail       = '0;
-    m_trip       = 1'b0;
-    m_trunc_run  = '0;
-    m_trunc_flag = 1'b0;
-    m_loop_prev  = LOOP_OFF;
-    m_raw_last   = 0;
-    m_prebias    = 0;
+    m_oc           = '0;
+    m_seen         = '0;
+    m_ov_run       = 0;
+    m_uv_run       = 0;
+    m_above        = 1'b0;
+    m_vin_uv       = 1'b1;
+    m_rail         = '0;
+    m_trip         = 1'b0;
+    m_trunc_run    = '0;
+    m_trunc_flag   = 1'b0;
+    m_prebias_seen = 1'b0;
+    m_prebias      = 0;
     for (int p = 0; p < NPH; p++) begin
       m_run[p]   = 0;
       m_phase[p] = '0;
@@ -220,13 +224,12 @@ module tb_protect;
   // State after the clock edge that ends the present cycle
   function automatic void model_step();
     bit [NPH-1:0] old_usable;
-    bit [    3:0] rail_cond;
-    bit [    3:0] rail_set;
+    bit [    4:0] rail_cond;
+    bit [    4:0] rail_set;
+    bit [NPH-1:0] limited;
     bit [    4:0] phase_set;
     bit           err_above;
     bit           err_below;
-    bit           enter_open;
-    int           prebias;
     int           ov_limit;
 
     if (!rst_n) begin
@@ -237,7 +240,8 @@ module tb_protect;
     old_usable = m_usable();
 
     // Truncation runs and the flag of an accepted sample, from the state before this edge
-    if (accept) m_trunc_flag = (m_trunc_run != '0) || (truncated != '0);
+    limited = m_trunc_run | truncated;
+    if (accept) m_trunc_flag = (phase_on != '0) && ((phase_on & ~limited) == '0);
     for (int p = 0; p < NPH; p++) begin
       if (!switching[p]) m_trunc_run[p] = 1'b0;
       else if (truncated[p]) m_trunc_run[p] = 1'b1;
@@ -273,19 +277,25 @@ module tb_protect;
     end
 
     // Error sample runs
-    // Soft start measures OV from the level seen as the open ramp begins
-    enter_open = loop_state == LOOP_SS && m_loop_prev != LOOP_SS;
-    prebias = enter_open ? (err_valid ? int'(err_raw) : m_raw_last) + 20 : m_prebias;
-    ov_limit = int'(cfg.ov_th);
-    if (loop_state inside {LOOP_SS, LOOP_SS_CLOSED} && prebias > ov_limit) ov_limit = prebias;
-    m_prebias   = prebias;
-    m_loop_prev = loop_state;
+    // Outside CLOSED the OV threshold is min(max(OV_TH, e0 + 20), 510), with e0
+    // the first sample after the loop leaves OFF
+    if (loop_state == LOOP_OFF) m_prebias_seen = 1'b0;
+    if (err_valid && loop_state != LOOP_OFF && !m_prebias_seen) begin
+      m_prebias_seen = 1'b1;
+      m_prebias      = int'(err_raw) + 20;
+      if (m_prebias < int'(cfg.ov_th)) m_prebias = int'(cfg.ov_th);
+      if (m_prebias > 510) m_prebias = 510;
+    end
+    ov_limit = (loop_state == LOOP_CLOSED) ? int'(cfg.ov_th) : m_prebias;
 
     if (err_valid) begin
-      m_raw_last = int'(err_raw);
-      err_above  = int'(err_raw) > ov_limit;
-      if (err_above && ov_limit > int'(cfg.ov_th)) seen_prebias_hold++;
-      if (loop_state inside {LOOP_OFF, LOOP_WAIT}) err_above = 1'b0;
+      err_above = int'(err_raw) > ov_limit;
+      if (err_above && loop_state != LOOP_CLOSED && int'(err_raw) <= int'(cfg.ov_th) + 20 &&
+          ov_limit > int'(cfg.ov_th))
+        seen_prebias_hold++;
+      if (!err_above && loop_state != LOOP_CLOSED && int'(err_raw) > int'(cfg.ov_th))
+        seen_prebias_hold++;
+      if (loop_state == LOOP_OFF) err_above = 1'b0;
       err_below = $signed(err_raw) < $signed(cfg.uv_th);
       m_ov_run  = err_above ? ((m_ov_run < 255) ? m_ov_run + 1 : 255) : 0;
       m_uv_run  = err_below ? ((m_uv_run < 255) ? m_uv_run + 1 : 255) : 0;
@@ -294,16 +304,18 @@ module tb_protect;
     if (loop_state != LOOP_CLOSED) m_uv_run = 0;
 
     // Rail causes latch only while the rail is enabled
-    rail_cond[R_OV]     = m_ov_run >= at_least_one(int'(cfg.ov_count));
-    rail_cond[R_UV]     = m_uv_run >= at_least_one(int'(cfg.uv_count));
-    rail_cond[R_VIN_UV] = m_vin_uv;
-    rail_cond[R_NONE]   = old_usable == '0;
-    rail_set            = cfg.rail_en ? rail_cond : '0;
-    m_trip              = (rail_set & ~m_rail) != '0;
+    rail_cond[R_OV]         = m_ov_run >= at_least_one(int'(cfg.ov_count));
+    rail_cond[R_UV]         = m_uv_run >= at_least_one(int'(cfg.uv_count));
+    rail_cond[R_VIN_UV]     = m_vin_uv;
+    rail_cond[R_NONE]       = old_usable == '0;
+    rail_cond[R_SS_TIMEOUT] = ss_timeout;
+    rail_set                = cfg.rail_en ? rail_cond : '0;
+    m_trip                  = (rail_set & ~m_rail) != '0;
     if (rail_set[R_OV] && !m_rail[R_OV]) seen_ov_latch++;
     if (rail_set[R_UV] && !m_rail[R_UV]) seen_uv_latch++;
     if (rail_set[R_VIN_UV] && !m_rail[R_VIN_UV]) seen_vin_latch++;
     if (rail_set[R_NONE] && !m_rail[R_NONE]) seen_none_latch++;
+    if (rail_set[R_SS_TIMEOUT] && !m_rail[R_SS_TIMEOUT]) seen_timeout_latch++;
     m_rail = (m_rail & ~rail_cause_clr) | rail_set;
 
     // Vin undervoltage flag with hysteresis
@@ -330,6 +342,7 @@ module tb_protect;
     period_start     = '0;
     truncated        = '0;
     accept           = 1'b0;
+    ss_timeout       = 1'b0;
     evt_wake_timeout = '0;
     evt_ready_stuck  = '0;
     evt_ready_lost   = '0;
@@ -544,35 +557,48 @@ module tb_protect;
     set_rail_en(1'b0);
     rail_up();
 
-    // OV runs restart in OFF and WAIT, where the converter does not switch
+    // Outside CLOSED the threshold is 20 above the first sample after OFF
+    loop_state = LOOP_OFF;
+    tick();
     loop_state = LOOP_WAIT;
     repeat (6) begin
       error_sample(300);
       tick();
     end
-    check(!rail_cause[R_OV], "OV latched in WAIT");
-
-    // In soft start the threshold is 20 above the level seen at its start
+    check(!rail_cause[R_OV], "OV latched at the pre-bias level in WAIT");
     loop_state = LOOP_SS;
-    error_sample(250);
+    error_sample(320);
     tick();
     loop_state = LOOP_SS_CLOSED;
     repeat (5) begin
-      error_sample(270);
+      error_sample(320);
       tick();
     end
     check(!rail_cause[R_OV], "OV latched at the pre-bias level plus 20");
     repeat (4) begin
-      error_sample(271);
+      error_sample(321);
       tick();
     end
     check(rail_cause[R_OV], "OV not latched above the pre-bias level plus 20");
-    // A sample in OFF ends the run, so the rail can start again
     set_rail_en(1'b0);
     loop_state = LOOP_OFF;
     error_sample(300);
     tick();
     rail_up();
+
+    // The soft-start threshold stops at 510, so a clipped sample counts
+    loop_state = LOOP_WAIT;
+    repeat (4) begin
+      error_sample(511);
+      tick();
+    end
+    check(rail_cause[R_OV], "clipped samples did not latch OV in soft start");
+    set_rail_en(1'b0);
+    loop_state = LOOP_OFF;
+    error_sample(300);
+    tick();
+    rail_up();
+
     loop_state = LOOP_CLOSED;
 
     // OV_COUNT = 4: three samples above, one at the threshold, four above
@@ -753,9 +779,13 @@ module tb_protect;
       if ($urandom_range(0, 299) == 0) switching[p] = !switching[p];
     end
     accept = $urandom_range(0, 23) == 0;
+    for (int p = 0; p < NPH; p++) begin
+      if ($urandom_range(0, 399) == 0) phase_on[p] = !phase_on[p];
+    end
+    ss_timeout = $urandom_range(0, 1999) == 0;
 
     // Software: clears, rail enable, and the trip clearing RAIL_EN
-    if ($urandom_range(0, 79) == 0) rail_cause_clr = 4'($urandom());
+    if ($urandom_range(0, 79) == 0) rail_cause_clr = 5'($urandom());
     for (int p = 0; p < NPH; p++) begin
       if ($urandom_range(0, 199) == 0) phase_cause_clr[p] = 5'($urandom());
     end
@@ -793,17 +823,18 @@ module tb_protect;
   // Test sequence
   // ---------------------------------------------------------------------------
   initial begin
-    passed          = 0;
-    failed          = 0;
-    cycle           = 0;
-    oc_latency_max  = 0;
-    seen_oc_latch   = 0;
-    seen_ov_latch   = 0;
-    seen_uv_latch   = 0;
-    seen_vin_latch  = 0;
-    seen_none_latch = 0;
-    seen_force_low  = 0;
-    seen_set_wins   = 0;
+    passed             = 0;
+    failed             = 0;
+    cycle              = 0;
+    oc_latency_max     = 0;
+    seen_oc_latch      = 0;
+    seen_ov_latch      = 0;
+    seen_uv_latch      = 0;
+    seen_vin_latch     = 0;
+    seen_none_latch    = 0;
+    seen_timeout_latch = 0;
+    seen_force_low     = 0;
+    seen_set_wins      = 0;
 
     default_config();
     imon_valid        = '0;
@@ -819,7 +850,9 @@ module tb_protect;
     period_start      = '0;
     truncated         = '0;
     switching         = '1;
+    phase_on          = '1;
     accept            = 1'b0;
+    ss_timeout        = 1'b0;
     seen_trunc_flag   = 0;
     seen_prebias_hold = 0;
     evt_wake_timeout  = '0;
@@ -847,13 +880,15 @@ module tb_protect;
     check(seen_oc_latch > 0 && seen_ov_latch > 0 && seen_uv_latch > 0,
           "voltage or OC causes never latched");
     check(seen_vin_latch > 0 && seen_none_latch > 0, "Vin or no-phase causes never latched");
+    check(seen_timeout_latch > 0, "soft-start timeout never latched");
     check(seen_force_low > 0 && seen_set_wins > 0, "force low or set-wins never seen");
     check(seen_trunc_flag > 0 && seen_prebias_hold > 0,
           "truncation flag or the soft-start OV threshold never seen");
 
-    $display("worst overcurrent latency %0d, latches OC %0d OV %0d UV %0d VIN %0d NONE %0d",
-             oc_latency_max, seen_oc_latch, seen_ov_latch, seen_uv_latch, seen_vin_latch,
-             seen_none_latch);
+    $display(
+        "worst overcurrent latency %0d, latches OC %0d OV %0d UV %0d VIN %0d NONE %0d SS_TIMEOUT %0d",
+        oc_latency_max, seen_oc_latch, seen_ov_latch, seen_uv_latch, seen_vin_latch,
+        seen_none_latch, seen_timeout_latch);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_protect failed");
     $finish;
