@@ -31,7 +31,8 @@ Unit                          Modules
 Registers and hint scheduler  ``mrm_axil_slave``, ``mrm_regfile``, ``mrm_regfile_cfg``,
                               ``mrm_timebase``, ``mrm_hint_sched``, ``mrm_hint_queue``
 Sense front end               ``mrm_sense_imon``, ``mrm_sense_volt``
-Compensator                   ``mrm_comp``, ``mrm_comp_coef``, ``mrm_comp_fast``
+Compensator                   ``mrm_comp``, ``mrm_comp_start``, ``mrm_comp_law``,
+                              ``mrm_comp_coef``, ``mrm_comp_fast``
 Divider                       ``mrm_div_arb``, ``mrm_div_srt4``
 Phase manager                 ``mrm_phase_mgr``, ``mrm_phase_ctrl``,
                               ``mrm_phase_est``, ``mrm_phase_balance``
