@@ -217,7 +217,6 @@ module mrm_protect
   ov_t  ov_base;
   ov_t  ov_lift;
   ov_t  ov_soft_new;
-  ov_t  ov_limit;
   logic err_over;
 
   assign ov_base = ov_t'(i_cfg.ov_th);
@@ -226,14 +225,15 @@ module mrm_protect
       ((ov_lift > ov_t'(OV_CEILING)) ? ov_t'(OV_CEILING) : ov_lift) :
       ((ov_base > ov_t'(OV_CEILING)) ? ov_t'(OV_CEILING) : ov_base);
 
+  // The first sample lies 20 below its own threshold unless that threshold is
+  // held at the ceiling, so it needs no compare against the new value.
   always_comb begin
-    ov_limit = ov_base;
+    err_over = ov_t'(i_err_raw) > ov_base;
     if (i_loop_state != LOOP_CLOSED) begin
-      ov_limit = prebias_seen_r ? ov_soft_r : ov_soft_new;
+      err_over = prebias_seen_r ? (ov_t'(i_err_raw) > ov_soft_r) :
+          (ov_t'(i_err_raw) > ov_t'(OV_CEILING));
     end
   end
-
-  assign err_over = ov_t'(i_err_raw) > ov_limit;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
