@@ -692,6 +692,13 @@ module mrm_comp
   a_duty_stopped :
   assert property (update_done && stopped |=> o_duty == '0);
 
+  // Skip-mode low flag
+  a_skip_low_mode :
+  assert property ((step_r == comp_step_t'(COMP_STEP_G)) && skip_low_r |-> skip_mode_r);
+  a_skip_low_closed :
+  assert property ((step_r == comp_step_t'(COMP_STEP_G)) && skip_low_r && (mode == LOOP_CLOSED) |->
+      skip_en_r);
+
   // Fast path
   a_fast_closed :
   assert property (o_fast |-> (loop_state == LOOP_CLOSED));
