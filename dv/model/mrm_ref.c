@@ -331,7 +331,7 @@ static void law(ref_comp_t *c, int64_t e, int trunc)
   duty  = draw > c->cfg.duty_max ? c->cfg.duty_max : draw < c->cfg.duty_min ? c->cfg.duty_min : draw;
   c->high = draw > c->cfg.duty_max || u == U_MAX;
   c->low  = draw < c->cfg.duty_min || onepu <= 0 ||
-            (skip_mode && draw * c->cfg.period < shl(c->cfg.min_on, 16));
+            (skip_mode && draw * c->cfg.period < shl(max64(c->cfg.min_on - 1, 0), 16));
 
   c->e2 = c->e1;
   c->e1 = e;
@@ -404,16 +404,24 @@ static void closed_ramp_update(ref_comp_t *c, int64_t ed, int64_t um, int trunc)
   law(c, e, trunc);
 
   u = c->out_u;
-  if (c->tgt == 0 && !trunc && (e < 0 ? -e : e) <= ramp_band(c)) {
-    if (!c->cfg.skip_en && !trunc && um > u) {
-      u        = um;
-      c->integ = ref_sat(shl(u, 12) - shl(c->p1, 4), 36);
-      c->out_release = 1;
-    }
-    c->out_u_after = u;
-    c->state = REF_LOOP_CLOSED;
+  if (c->tgt != 0 || trunc || (e < 0 ? -e : e) > ramp_band(c)) {
+    if (c->bank_pending || c->commit_pending) apply_requests(c, 1, e, u, trunc);
+    return;
   }
-  if (c->bank_pending || c->commit_pending) apply_requests(c, 1, e, u, trunc);
+
+  // last closed-ramp update
+  if (!c->cfg.skip_en && um > u) {
+    u        = um;
+    c->integ = ref_sat(shl(u, 12) - shl(c->p1, 4), 36);
+    c->out_release = 1;
+  }
+  c->out_u_after = u;
+  c->state       = REF_LOOP_CLOSED;
+
+  // Pending requests take their bank first, so that one re-initialization
+  // uses the g of the bank that is active after the boundary.
+  if (c->bank_pending || c->commit_pending) apply_requests(c, 0, e, u, trunc);
+  reinit(c, e, u, trunc);
 }
 
 static void closed_update(ref_comp_t *c, int64_t e, int trunc)
@@ -449,13 +457,11 @@ int ref_comp_sample(ref_comp_t *c, int64_t cycle, int64_t err_raw, int64_t err_f
   c->state_shown = c->state;
   c->updates++;
 
-  // soft-start timeout
+  // soft-start timeout, the sample of the last closed-ramp update counted
   c->out_timeout = 0;
-  if (c->state != REF_LOOP_OFF) {
+  if (c->state != REF_LOOP_OFF && c->state != REF_LOOP_CLOSED) {
     c->ss_count++;
-    if (c->state != REF_LOOP_CLOSED && c->cfg.ss_timeout != 0 &&
-        c->ss_count == shl(c->cfg.ss_timeout, 8))
-      c->out_timeout = 1;
+    if (c->cfg.ss_timeout != 0 && c->ss_count == shl(c->cfg.ss_timeout, 8)) c->out_timeout = 1;
   }
 
   ed = ref_sat(-(err_filt + c->droop), 18);

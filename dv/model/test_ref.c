@@ -493,6 +493,8 @@ static void test_comp_closed_ramp(void)
   check("release", get(&c, "release"), 1);
   check("release um", get(&c, "um"), -13981);
   check("release I", get(&c, "state_i"), -13981 * 4096);
+  check("release re-initializes", get(&c, "reinit"), 1);
+  check("release P", get(&c, "state_p1") | get(&c, "state_p2"), 0);
 
   // D = (2^20 * (2^22 - 13981) + 2^29) >> 30
   ref_comp_sample(&c, t += 24, 0, 0, 1, 0);
@@ -510,9 +512,12 @@ static void test_comp_closed_ramp(void)
   ref_comp_sample(&c, 24, -5, 0, 1, 0);
   check("skip last state", get(&c, "state"), REF_LOOP_CLOSED);
   check("skip no release", get(&c, "release"), 0);
-  check("skip I kept", get(&c, "state_i"), -112418816);
+  check("skip re-initializes", get(&c, "reinit"), 1);
+  check("skip I", get(&c, "state_i"), -112418816);
 
-  // so does um at or below u: um = rnd(-640 * 2863312, 16) = -27962 < -27446
+  // so does um at or below u: um = rnd(-640 * 2863312, 16) = -27962 < -27446.
+  // The re-initialization then gives Ir = -27446 << 12 with e = 0, which drops
+  // the five LSB of I below one LSB of u.
   comp_start(&c, 0x4000, 64);
   ref_comp_commit(&c, 0, 0, &k);
   comp_force(&c, REF_LOOP_SS_CLOSED, -112418811);
@@ -522,7 +527,8 @@ static void test_comp_closed_ramp(void)
   check("low um last state", get(&c, "state"), REF_LOOP_CLOSED);
   check("low um u", get(&c, "u"), -27446);
   check("low um no release", get(&c, "release"), 0);
-  check("low um I kept", get(&c, "state_i"), -112418811);
+  check("low um I shown", get(&c, "i36"), -112418811);
+  check("low um I", get(&c, "state_i"), -112418816);
 
   // T keeps the loop on the closed ramp, even with the target at zero
   comp_start(&c, 0x4000, 64);
@@ -608,42 +614,184 @@ static void test_comp_freeze(void)
   check("I saturates", get(&c, "i36"), ((int64_t)1 << 35) - 1);
 }
 
-// Skip mode makes a Draw below MIN_ON a low update: 2002 * 360 < 11 << 16 <= 2003 * 360
+// Skip mode makes a Draw with no pulse left a low update. At PERIOD 360 and
+// MIN_ON 11: 1820 * 360 = 655200 < 10 << 16 = 655360 <= 1821 * 360.
+// With FF = 2^20, Draw n comes from onepu = 1024 n.
 static void test_comp_skip_low(void)
 {
   ref_comp_t c;
   ref_coef_t ki = {4096, 0, 0, 0, 0, 0, 0};
-  int64_t    u2002 = 2050048 - 4194304;
-  int64_t    u2003 = 2051072 - 4194304;
+  int64_t    u1820 = 1820 * 1024 - 4194304;
+  int64_t    u1821 = 1821 * 1024 - 4194304;
+  int64_t    u2002 = 2002 * 1024 - 4194304;
+  int64_t    u_zero = 100 - 4194304;
 
   comp_start(&c, 0xFFFF, 64);
   c.cfg.period  = 360;
   c.cfg.min_on  = 11;
   c.cfg.skip_en = 1;
   ref_comp_commit(&c, 0, 0, &ki);
-  comp_force(&c, REF_LOOP_CLOSED, u2002 * 4096);
+  comp_force(&c, REF_LOOP_CLOSED, u1820 * 4096);
   ref_comp_sample(&c, 24, 0, 0, 1, 0);
-  check("skip low duty", get(&c, "duty"), 2002);
+  check("skip low duty", get(&c, "duty"), 1820);
   check("skip low", get(&c, "low"), 1);
   ref_comp_sample(&c, 48, 0, 10, 1, 0);
-  check("skip low freezes I", get(&c, "i36"), u2002 * 4096);
+  check("skip low freezes I", get(&c, "i36"), u1820 * 4096);
 
-  comp_force(&c, REF_LOOP_CLOSED, u2003 * 4096);
+  comp_force(&c, REF_LOOP_CLOSED, u1821 * 4096);
   ref_comp_sample(&c, 72, 0, 0, 1, 0);
-  check("skip pulse duty", get(&c, "duty"), 2003);
-  check("skip pulse not low", get(&c, "low"), 0);
+  check("skip carry duty", get(&c, "duty"), 1821);
+  check("skip carry not low", get(&c, "low"), 0);
 
-  c.cfg.skip_en = 0;
+  // the old threshold MIN_ON << 16 made 2002 low
   comp_force(&c, REF_LOOP_CLOSED, u2002 * 4096);
   ref_comp_sample(&c, 96, 0, 0, 1, 0);
+  check("skip 2002 not low", get(&c, "low"), 0);
+
+  c.cfg.skip_en = 0;
+  comp_force(&c, REF_LOOP_CLOSED, u1820 * 4096);
+  ref_comp_sample(&c, 120, 0, 0, 1, 0);
   check("no skip not low", get(&c, "low"), 0);
 
   // the closed ramp is in skip mode whatever SKIP_EN says
-  comp_force(&c, REF_LOOP_SS_CLOSED, u2002 * 4096);
+  comp_force(&c, REF_LOOP_SS_CLOSED, u1820 * 4096);
   c.tgt   = 5000;
   c.tstep = 94;
-  ref_comp_sample(&c, 120, 0, -5000, 1, 0);
+  ref_comp_sample(&c, 144, 0, -5000, 1, 0);
   check("ramp skip low", get(&c, "low"), 1);
+
+  // Draw = (2^20 * 100 + 2^29) >> 30 = 0 with onepu above zero: MIN_ON 0 and 1
+  // give a threshold of zero, MIN_ON 2 gives 1 << 16
+  c.cfg.skip_en = 1;
+  c.cfg.min_on  = 0;
+  comp_force(&c, REF_LOOP_CLOSED, u_zero * 4096);
+  ref_comp_sample(&c, 168, 0, 0, 1, 0);
+  check("zero draw duty", get(&c, "duty"), 0);
+  check("MIN_ON 0 not low", get(&c, "low"), 0);
+  c.cfg.min_on = 1;
+  comp_force(&c, REF_LOOP_CLOSED, u_zero * 4096);
+  ref_comp_sample(&c, 192, 0, 0, 1, 0);
+  check("MIN_ON 1 not low", get(&c, "low"), 0);
+  c.cfg.min_on = 2;
+  comp_force(&c, REF_LOOP_CLOSED, u_zero * 4096);
+  ref_comp_sample(&c, 216, 0, 0, 1, 0);
+  check("MIN_ON 2 low", get(&c, "low"), 1);
+
+  // PERIOD of the accept cycle: 1820 * 900 = 1638000 is not below 10 << 16
+  c.cfg.min_on = 11;
+  c.cfg.period = 900;
+  comp_force(&c, REF_LOOP_CLOSED, u1820 * 4096);
+  ref_comp_sample(&c, 240, 0, 0, 1, 0);
+  check("PERIOD 900 not low", get(&c, "low"), 0);
+}
+
+// The last closed-ramp update re-initializes as a bank change does, with
+// ki 4096, b0 4096, a1 -0.5 and g 6144 (Q2.22 scale of the DC gain).
+// At tgt 76 a sample with err_filt 320 moves the target to zero, e = -320:
+// P = rnd(4096 * -320, 4) = -81920, I = -110592000 - 1310720 = -111902720,
+// u = rnd(-111902720 - 1310720, 12) = -27640, Draw 4069.
+// Pdc = rnd(6144 * -320, 4) = -122880, Ir = (-27640 << 12) + 1966080.
+static void comp_last_setup(ref_comp_t *c, int skip_en, const ref_coef_t *k)
+{
+  ref_coef_t k1 = {4096, 4096, 0, 0, -2097152, 0, 2048};
+
+  comp_start(c, 0x4000, 64);
+  c->cfg.period  = 360;
+  c->cfg.min_on  = 11;
+  c->cfg.skip_en = skip_en;
+  ref_comp_commit(c, 0, 0, k);
+  ref_comp_commit(c, 0, 1, &k1);
+  comp_force(c, REF_LOOP_SS_CLOSED, -110592000);
+  c->tgt   = 76;
+  c->tstep = 94;
+}
+
+static void test_comp_last_reinit(void)
+{
+  ref_comp_t c;
+  ref_coef_t k  = {4096, 4096, 0, 0, -2097152, 0, 6144};
+  ref_coef_t k2 = {4096, 4096, 0, 0, -2097152, 0, 1024};
+
+  // SKIP_EN set: u' = u, I' = Ir = -111247360, P = -1966080 >> 4
+  comp_last_setup(&c, 1, &k);
+  ref_comp_sample(&c, 24, -5, 320, 1, 0);
+  check("last e", get(&c, "e"), -320);
+  check("last P", get(&c, "p"), -81920);
+  check("last u shown", get(&c, "u"), -27640);
+  check("last I shown", get(&c, "i"), -27320);
+  check("last duty", get(&c, "duty"), 4069);
+  check("last state", get(&c, "state"), REF_LOOP_CLOSED);
+  check("last no release", get(&c, "release"), 0);
+  check("last reinit", get(&c, "reinit"), 1);
+  check("last reinit I", get(&c, "state_i"), -111247360);
+  check("last reinit P1", get(&c, "state_p1"), -122880);
+  check("last reinit P2", get(&c, "state_p2"), -122880);
+  check("last reinit e1", get(&c, "state_e1"), -320);
+  check("last reinit e2", get(&c, "state_e2"), -320);
+  check("last u after", get(&c, "u_after"), -27640);
+
+  // next update, e = -320: P = -81920 - rnd(-2097152 * -122880, 22) = -143360,
+  // I = -111247360 - 1310720, u = rnd(-112558080 - 2293760, 12) = -28040.
+  // Without the re-initialization u would be -28120.
+  ref_comp_sample(&c, 48, -5, 320, 1, 0);
+  check("after last P", get(&c, "p"), -143360);
+  check("after last I", get(&c, "i36"), -112558080);
+  check("after last u", get(&c, "u"), -28040);
+
+  // SKIP_EN clear and um = rnd(320 * 2863312, 16) = 13981 above u: the
+  // release I = (13981 << 12) + (81920 << 4) = 58576896 is replaced by
+  // Ir = (13981 << 12) + 1966080 = 59232256, P = -122880
+  comp_last_setup(&c, 0, &k);
+  ref_comp_sample(&c, 24, 5, 320, 1, 0);
+  check("release last u shown", get(&c, "u"), -27640);
+  check("release last um", get(&c, "um"), 13981);
+  check("release last", get(&c, "release"), 1);
+  check("release last reinit", get(&c, "reinit"), 1);
+  check("release last u after", get(&c, "u_after"), 13981);
+  check("release last I", get(&c, "state_i"), 59232256);
+  check("release last P", get(&c, "state_p1"), -122880);
+  check("release last P2", get(&c, "state_p2"), -122880);
+
+  // a low last update keeps I at least I[n]: I0 = -2341000 << 12, e = 320,
+  // I = I0 + 1310720 = -9587425280, u = rnd(I + (81920 << 4), 12) = -2340360,
+  // Draw 1810 and 1810 * 360 < 10 << 16. Ir = (u << 12) - 1966080 is below
+  // I, so I' = I and P = ((u << 12) - I) >> 4 = 81920.
+  comp_last_setup(&c, 1, &k);
+  c.integ = (int64_t)-2341000 * 4096;
+  ref_comp_sample(&c, 24, 5, -320, 1, 0);
+  check("low last e", get(&c, "e"), 320);
+  check("low last u", get(&c, "u"), -2340360);
+  check("low last duty", get(&c, "duty"), 1810);
+  check("low last low", get(&c, "low"), 1);
+  check("low last state", get(&c, "state"), REF_LOOP_CLOSED);
+  check("low last I", get(&c, "state_i"), INT64_C(-9587425280));
+  check("low last P", get(&c, "state_p1"), 81920);
+
+  // a bank change judged in SS_CLOSED meets the last update: one
+  // re-initialization with g 2048 of bank 1 (loaded while OFF), Pdc = -40960,
+  // Ir = (-27640 << 12) + 655360 = -112558080
+  comp_last_setup(&c, 1, &k);
+  ref_comp_bank(&c, 10, 1);
+  check("bank waits for the boundary", get(&c, "bank"), 0);
+  ref_comp_sample(&c, 24, -5, 320, 1, 0);
+  check("bank last u shown", get(&c, "u"), -27640);
+  check("bank last bank", get(&c, "bank"), 1);
+  check("bank last state", get(&c, "state"), REF_LOOP_CLOSED);
+  check("bank last I", get(&c, "state_i"), -112558080);
+  check("bank last P", get(&c, "state_p1"), -40960);
+  check("bank last pending", get(&c, "bank_pending"), 0);
+
+  // and with a commit to the new bank at the same boundary, g 1024:
+  // Pdc = -20480, Ir = (-27640 << 12) + 327680 = -112885760
+  comp_last_setup(&c, 1, &k);
+  ref_comp_bank(&c, 10, 1);
+  ref_comp_commit(&c, 12, 1, &k2);
+  check("commit waits for the boundary", get(&c, "pending"), 1);
+  ref_comp_sample(&c, 24, -5, 320, 1, 0);
+  check("commit last g", get(&c, "g"), 1024);
+  check("commit last I", get(&c, "state_i"), -112885760);
+  check("commit last P", get(&c, "state_p1"), -20480);
+  check("commit last pending", get(&c, "pending"), 0);
 }
 
 // The last closed-ramp update allows |e| up to B = max(16 x tstep, 1024)
@@ -727,6 +875,108 @@ static void test_comp_timeout(void)
   }
   check("closed loop no timeout", pulses, 0);
   check("closed loop state", get(&c, "state"), REF_LOOP_CLOSED);
+}
+
+// Timeout edges. Sample 1 leaves WAIT and hands over with tgt = 64; samples
+// with ed 1600 hold the target (lag 1536 above B = 1504), and a sample with
+// ed 64 moves it to zero with e = 64, the last closed-ramp update.
+static int comp_hold_run(ref_comp_t *c, int holds, int64_t *t, int *at)
+{
+  int n, pulses = 0;
+
+  ref_comp_sample(c, *t += 24, -1, -64, 1, 0);
+  if (get(c, "ss_timeout")) pulses++;
+  for (n = 2; n <= holds + 1; n++) {
+    ref_comp_sample(c, *t += 24, -25, -1600, 1, 0);
+    if (get(c, "ss_timeout")) {
+      pulses++;
+      *at = n;
+    }
+  }
+  ref_comp_sample(c, *t += 24, -1, -64, 1, 0);
+  if (get(c, "ss_timeout")) {
+    pulses++;
+    *at = holds + 2;
+  }
+  return pulses;
+}
+
+static void test_comp_timeout_edges(void)
+{
+  ref_comp_t c;
+  int64_t    t = 0;
+  int        n, pulses, at = -1;
+
+  // the last closed-ramp update is sample 256 and times out
+  comp_start(&c, 0xFFFF, 64);
+  c.cfg.ss_timeout = 1;
+  comp_ready(&c, t);
+  pulses = comp_hold_run(&c, 254, &t, &at);
+  check("last update tstep", get(&c, "tstep"), 94);
+  check("last update is 256", get(&c, "ss_count"), 256);
+  check("last update closes", get(&c, "state"), REF_LOOP_CLOSED);
+  check("last update timeout", get(&c, "ss_timeout"), 1);
+  check("last update pulses", pulses, 1);
+  check("last update pulse at", at, 256);
+  ref_comp_sample(&c, t += 24, 0, 0, 1, 0);
+  check("closed after the pulse", get(&c, "ss_timeout"), 0);
+
+  // closing at sample 255 leaves sample 256 in CLOSED, no timeout
+  comp_start(&c, 0xFFFF, 64);
+  c.cfg.ss_timeout = 1;
+  comp_ready(&c, t);
+  at = -1;
+  pulses = comp_hold_run(&c, 253, &t, &at);
+  check("early close state", get(&c, "state"), REF_LOOP_CLOSED);
+  ref_comp_sample(&c, t += 24, 0, 0, 1, 0);
+  pulses += (int)get(&c, "ss_timeout");
+  check("early close no pulse", pulses, 0);
+
+  // SS_TIMEOUT written below the count: the count goes past 256, no timeout
+  comp_start(&c, 0xFFFF, 64);
+  comp_ready(&c, t);
+  for (n = 1, pulses = 0; n <= 300; n++) {
+    if (n == 281) c.cfg.ss_timeout = 1;
+    ref_comp_sample(&c, t += 24, -512, -32768, 0, 0);
+    pulses += (int)get(&c, "ss_timeout");
+  }
+  check("late SS_TIMEOUT count", get(&c, "ss_count"), 300);
+  check("late SS_TIMEOUT no pulse", pulses, 0);
+
+  // and at the next soft start it counts from zero
+  ref_comp_rail(&c, t + 1, 0);
+  ref_comp_rail(&c, t + 2, 1);
+  for (n = 1, pulses = 0, at = -1; n <= 300; n++) {
+    ref_comp_sample(&c, t += 24, -512, -32768, 0, 0);
+    if (get(&c, "ss_timeout")) {
+      pulses++;
+      at = n;
+    }
+  }
+  check("next soft start pulse", pulses, 1);
+  check("next soft start at 256", at, 256);
+
+  // SS_TIMEOUT raised from 1 to 2 at count 200 moves the timeout to 512
+  comp_start(&c, 0xFFFF, 64);
+  c.cfg.ss_timeout = 1;
+  comp_ready(&c, t);
+  for (n = 1, pulses = 0, at = -1; n <= 600; n++) {
+    if (n == 201) c.cfg.ss_timeout = 2;
+    ref_comp_sample(&c, t += 24, -512, -32768, 0, 0);
+    if (get(&c, "ss_timeout")) {
+      pulses++;
+      at = n;
+    }
+  }
+  check("raised SS_TIMEOUT pulse", pulses, 1);
+  check("raised SS_TIMEOUT at 512", at, 512);
+
+  // a sample in the cycle the rail starts is taken in OFF and not counted
+  comp_start(&c, 0xFFFF, 64);
+  c.cfg.ss_timeout = 1;
+  ref_comp_sample(&c, t += 24, -512, -32768, 0, 0);
+  comp_ready(&c, t);
+  check("OFF sample not counted", get(&c, "ss_count"), 0);
 }
 
 static void test_comp_fast_droop(void)
@@ -1185,8 +1435,10 @@ int main(void)
   test_comp_closed_ramp();
   test_comp_freeze();
   test_comp_skip_low();
+  test_comp_last_reinit();
   test_comp_ramp_end();
   test_comp_timeout();
+  test_comp_timeout_edges();
   test_comp_fast_droop();
   test_comp_rv();
   test_comp_rail_stop();
