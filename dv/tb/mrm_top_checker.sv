@@ -48,6 +48,7 @@ module mrm_top_checker
     input ufix_t                                    comp_i,
     input logic        [        15:0]               drop_count,
     input logic                                     drop_clr,
+    input logic                                     ss_timeout,
     input logic                                     coef_commit,
     input bank_t                                    coef_commit_bank,
     // Divider
@@ -76,6 +77,7 @@ module mrm_top_checker
     input logic        [     NPH-1:0]               truncate,
     input logic        [     NPH-1:0]               truncated,
     input logic        [     NPH-1:0]               oc_hold,
+    input logic                                     trunc_flag,
     input logic        [     NPH-1:0]               drive_ok,
     input logic        [     NPH-1:0]               force_low,
     input logic                                     rail_run,
@@ -137,6 +139,8 @@ module mrm_top_checker
     int     closed;
     int     aborted;
     longint stop_cycle;
+    int     duty_min;
+    int     duty_max;
   } update_t;
 
   update_t            update_q       [$];
@@ -159,6 +163,13 @@ module mrm_top_checker
   int                 duty_prev_i_r;
   logic               duty_prev_ok_r;
   logic               head_closed_r;
+  int                 head_duty_min_r;
+  int                 head_duty_max_r;
+  longint             timeout_due_r;
+  int unsigned        timeout_pulses = 0;
+  longint             trunc_due_r;
+  logic               trunc_exp_r;
+  int unsigned        trunc_checked = 0;
   logic               lat_pending_r;
   int                 lat_age_r;
 
@@ -254,6 +265,8 @@ module mrm_top_checker
       droop_due_r    <= -1;
       duty_prev_ok_r <= 1'b0;
       head_closed_r  <= 1'b0;
+      timeout_due_r  <= -1;
+      trunc_due_r    <= -1;
       lat_pending_r  <= 1'b0;
       lat_age_r      <= 0;
     end else begin
@@ -312,6 +325,11 @@ module mrm_top_checker
           upd.closed     = (loop_state_e'(last_state) == LOOP_CLOSED) ? 1 : 0;
           upd.aborted    = 0;
           upd.stop_cycle = -1;
+          upd.duty_min   = int'(cfg.duty_min);
+          upd.duty_max   = int'(cfg.duty_max);
+          if (mrm_ref_comp_get("ss_timeout") != 0) timeout_due_r <= c + 1;
+          trunc_due_r <= c + 1;
+          trunc_exp_r <= trunc_flag_now();
           last_state     = upd.state;
           update_q.push_back(upd);
           e_q.push_back(upd);
@@ -389,6 +407,20 @@ module mrm_top_checker
         end
       end
 
+      // Soft-start timeout pulse in the cycle after the accept
+      if (ss_timeout) timeout_pulses++;
+      if (ss_timeout || c == timeout_due_r) begin
+        check(ss_timeout == (c == timeout_due_r), $sformatf(
+              "o_ss_timeout %0b, model %0b", ss_timeout, c == timeout_due_r));
+      end
+
+      // Truncation flag of protection, registered in the accept cycle
+      if (c == trunc_due_r) begin
+        check(trunc_flag == trunc_exp_r, $sformatf(
+              "truncation flag %0b, model %0b", trunc_flag, trunc_exp_r));
+        trunc_checked++;
+      end
+
       // Loop error
       if (e_valid) begin
         while (e_q.size() > 0 && e_q[0].aborted != 0 && c - e_q[0].port_cycle > LAT_DUTY_MAX)
@@ -461,6 +493,8 @@ module mrm_top_checker
       lat_pending_r <= update_q.size() > 0;
       lat_age_r     <= (update_q.size() > 0) ? int'(c + 1 - update_q[0].port_cycle) : 0;
       head_closed_r <= (update_q.size() > 0) ? update_q[0].closed != 0 : 1'b0;
+      head_duty_min_r <= (update_q.size() > 0) ? update_q[0].duty_min : 0;
+      head_duty_max_r <= (update_q.size() > 0) ? update_q[0].duty_max : 0;
     end
   end
 
@@ -660,7 +694,8 @@ module mrm_top_checker
   always @(posedge i_clk) begin
     if (!in_reset()) begin
       if (fast_due_now && fast) pass_n(1);
-      if (duty_closed_now && duty >= cfg.duty_min && duty <= cfg.duty_max) pass_n(1);
+      if (duty_closed_now && int'(duty) >= head_duty_min_r && int'(duty) <= head_duty_max_r)
+        pass_n(1);
       if (duty_valid && !u_wrapped && !i_wrapped) pass_n(1);
     end
   end
@@ -680,6 +715,10 @@ module mrm_top_checker
     end
   end
 
+  final
+    $display("checker: %0d updates, truncation flag checked %0d (set %0d), soft-start timeouts %0d",
+             updates_checked, trunc_checked, trunc_updates, timeout_pulses);
+
 `ifndef SYNTHESIS
   a_duty_latency :
   assert property (@(posedge i_clk) disable iff (in_reset()) lat_now |-> lat_age_r <= LAT_DUTY_MAX)
@@ -689,12 +728,13 @@ module mrm_top_checker
   assert property (@(posedge i_clk) disable iff (in_reset() || !rail_run) fast_due_now |-> fast)
   else check(0, $sformatf("o_fast low %0d cycles after the tripping strobe", LAT_FAST_MAX));
 
+  // limits of the update's accept cycle
   a_duty_limits :
   assert property (@(posedge i_clk) disable iff (in_reset())
-      duty_closed_now |-> duty >= cfg.duty_min && duty <= cfg.duty_max)
+      duty_closed_now |-> int'(duty) >= head_duty_min_r && int'(duty) <= head_duty_max_r)
   else
-    check(0, $sformatf("closed-loop duty %0d outside [%0d, %0d]", duty, cfg.duty_min, cfg.duty_max
-          ));
+    check(0, $sformatf(
+          "closed-loop duty %0d outside [%0d, %0d]", duty, head_duty_min_r, head_duty_max_r));
 
   a_no_wrap :
   assert property (@(posedge i_clk) disable iff (in_reset())

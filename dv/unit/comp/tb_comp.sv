@@ -171,9 +171,9 @@ module tb_comp;
   logic  [179:0] cfg_sent;
   bit            rv_ok_next;
   bit            rv_ok_due;
-  longint        timeout_q       [$];
-  bit            timeout_optional[$];
-  longint        timeout_unmatched;
+  longint        timeout_due;
+  bit            p_at_limit;
+  bit            integ_at_limit;
   longint        seen_timeout;
   longint        timeout_pulses;
   bit      [2:0] request_mask;
@@ -224,6 +224,8 @@ module tb_comp;
     bank_change = 1'b0;
     coef_commit = 1'b0;
     drop_clr    = 1'b0;
+    p_at_limit  = 1'b0;
+    integ_at_limit = 1'b0;
   endtask
 
   function automatic logic [179:0] cfg_word();
@@ -370,27 +372,20 @@ module tb_comp;
         seen_close += longint'(u.state_before == LOOP_SS_CLOSED && u.state_after == LOOP_CLOSED);
         seen_trunc += longint'(trunc && u.state_before inside {LOOP_SS_CLOSED, LOOP_CLOSED});
         seen_sat += longint'(u.u == 8388607 || u.u == -8388608);
+        p_at_limit = mrm_ref_comp_get("p") == 64'sd2147483647 ||
+            mrm_ref_comp_get("p") == -64'sd2147483648;
+        integ_at_limit = mrm_ref_comp_get("i36") == (64'sd1 <<< 35) - 1 ||
+            mrm_ref_comp_get("i36") == -(64'sd1 <<< 35);
         seen_state[u.state_before]++;
         state_before = state_prev;
         outstanding  = 1'b1;
         if (mrm_ref_comp_get("ss_timeout") != 0) begin
-          timeout_q.push_back(cycle);
-          timeout_optional.push_back(1'b0);
+          timeout_due = cycle + 1;
           seen_timeout++;
         end
       end
     end
 
-    // a timeout pulse seen in the accept cycle itself
-    if (timeout_unmatched == cycle) begin
-      if (timeout_q.size() > 0 && timeout_q[$] == cycle) begin
-        void'(timeout_q.pop_back());
-        void'(timeout_optional.pop_back());
-      end else begin
-        check("o_ss_timeout without a timeout", 1, 0);
-      end
-      timeout_unmatched = -1;
-    end
     mrm_ref_comp_rail(cycle, int'(rail_run));
     mrm_ref_comp_ff(cycle, int'(ff_valid), int'(ff), int'(ff_stale));
     if (itot_valid) begin
@@ -415,7 +410,6 @@ module tb_comp;
       last_rail_stop = cycle;
       state_before   = LOOP_OFF;
       foreach (settle_queue[n]) settle_queue[n].disturbed = 1'b1;
-      foreach (timeout_optional[n]) timeout_optional[n] = 1'b1;
       foreach (duty_queue[n]) if (duty_queue[n].stop_cycle < 0) duty_queue[n].stop_cycle = cycle;
       if (duty_hold_valid && duty_hold.stop_cycle < 0) duty_hold.stop_cycle = cycle;
       if (outstanding && cycle - last_accept <= DUTY_LATENCY) seen_stop++;
@@ -468,20 +462,11 @@ module tb_comp;
       end
     end
 
-    // soft-start timeout, one pulse within the update whose sample reached the count
-    while (timeout_q.size() > 0 && cycle - timeout_q[0] > DUTY_LATENCY) begin
-      if (!timeout_optional[0]) check("o_ss_timeout within the update", 0, 1);
-      void'(timeout_q.pop_front());
-      void'(timeout_optional.pop_front());
-    end
-    if (ss_timeout) begin
-      timeout_pulses++;
-      if (timeout_q.size() > 0) begin
-        void'(timeout_q.pop_front());
-        void'(timeout_optional.pop_front());
-      end else begin
-        timeout_unmatched = cycle;
-      end
+    // soft-start timeout, one pulse in the cycle after the accept
+    if (ss_timeout) timeout_pulses++;
+    if (ss_timeout || cycle == timeout_due) begin
+      check("o_ss_timeout in the cycle after the accept", longint'(ss_timeout),
+            longint'(cycle == timeout_due));
     end
 
     // loop error
@@ -940,7 +925,7 @@ module tb_comp;
     seen_rv_lost   = 0;
     seen_timeout   = 0;
     timeout_pulses = 0;
-    timeout_unmatched = -1;
+    timeout_due    = -1;
     duty_hold_valid = 1'b0;
     outstanding    = 1'b0;
     twin_phase     = 1'b0;
@@ -979,8 +964,7 @@ module tb_comp;
     drop_history = '{0, 0, 0, 0};
     outstanding  = 1'b0;
     duty_hold_valid = 1'b0;
-    timeout_q.delete();
-    timeout_optional.delete();
+    timeout_due  = -1;
     ff_stale     = 1'b1;
     rv_ok        = 1'b0;
     rv_ok_due    = 1'b0;
@@ -1024,22 +1008,18 @@ module tb_comp;
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
-  localparam longint S24_MAX = (64'sd1 <<< 23) - 1;
-  localparam longint S24_MIN = -(64'sd1 <<< 23);
-
+  // The control law sits in its own instance, and the saturation covers use
+  // the model's P and I of each update, which the unit matches bit for bit.
   c_duty_clamp_high :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(u_dut.clamp_hi_r));
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(u_dut.u_law.clamp_hi_r));
   c_duty_clamp_low :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(u_dut.clamp_lo_r));
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(u_dut.u_law.clamp_lo_r));
   c_integ_freeze :
   cover property (@(posedge clk) disable iff (!rst_n)
-      u_dut.step_r == u_dut.STEP_I && u_dut.freeze && !u_dut.fast_after_r);
+      u_dut.u_law.freeze && !u_dut.u_law.fast_after_r);
   c_p_saturated :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      u_dut.step_r == u_dut.STEP_P && (u_dut.p_sum > S24_MAX || u_dut.p_sum < S24_MIN));
+  cover property (@(posedge clk) disable iff (!rst_n) p_at_limit);
   c_integ_saturated :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      u_dut.step_r == u_dut.STEP_I && !u_dut.freeze &&
-      (u_dut.integ_sum > S24_MAX || u_dut.integ_sum < S24_MIN));
+  cover property (@(posedge clk) disable iff (!rst_n) integ_at_limit);
 
 endmodule
