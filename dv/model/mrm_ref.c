@@ -193,7 +193,7 @@ void ref_comp_reset(ref_comp_t *c)
   c->cfg.min_on     = 11;
   c->cfg.fp_entry   = 0xFFFF;
   c->cfg.fp_slope   = 0xFFFF;
-  c->cfg.fp_max_on  = 64;
+  c->cfg.fp_max_on  = 2;
   c->cfg.fp_holdoff = 64;
   c->ff_stale       = 1;
   c->rv_due         = -1;

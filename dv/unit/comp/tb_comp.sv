@@ -938,4 +938,29 @@ module tb_comp;
     $finish;
   end
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  localparam longint P_MAX = (64'sd1 <<< (P_W - 1)) - 1;
+  localparam longint P_MIN = -(64'sd1 <<< (P_W - 1));
+  localparam longint I_MAX = (64'sd1 <<< (I_W - 1)) - 1;
+  localparam longint I_MIN = -(64'sd1 <<< (I_W - 1));
+
+  c_duty_clamp_high :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(u_dut.u_law.clamp_hi_r));
+  c_duty_clamp_low :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(u_dut.u_law.clamp_lo_r));
+  c_integ_freeze :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_dut.step_r == comp_step_t'(COMP_STEP_I) && u_dut.u_law.freeze &&
+      !u_dut.u_law.fast_after_r);
+  c_p_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_dut.step_r == comp_step_t'(COMP_STEP_P) &&
+      (u_dut.u_law.p_sum > P_MAX || u_dut.u_law.p_sum < P_MIN));
+  c_integ_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_dut.step_r == comp_step_t'(COMP_STEP_I) && !u_dut.u_law.freeze &&
+      (u_dut.u_law.integ_sum > I_MAX || u_dut.u_law.integ_sum < I_MIN));
+
 endmodule
