@@ -56,7 +56,7 @@ following operators are used throughout.
 Operator               Meaning
 =====================  ========================================================
 ``x >>> s``            Arithmetic shift right (floor of x / 2^s)
-``rnd(x, s)``          ``(x + 2^(s-1)) >>> s``, rounding half up
+``rnd(x, s)``          ``(x + 2^(s-1)) >>> s``, halves toward plus infinity
 ``x << s``             x times 2^s, signed values included
 ``sat(x, W)``          x limited to [-2^(W-1), 2^(W-1) - 1]
 ``usat(x, W)``         x limited to [0, 2^W - 1]
@@ -108,6 +108,7 @@ Duty D                     u16       Q0.16 of the period
 Soft-start ramp r          u17       Q1.16
 Trim                       s16       Q0.16 of the period
 Balance accumulator        s24       trim LSB with 8 fraction bits
+Slot bias integrator       s23       duty LSB with 12 fraction bits
 Estimate accumulator       s36       total-current LSB with 16 fraction bits
 Sharing quotient           u24       1/64 A per phase at full weight
 Period P                   u10       clock counts, 360 to 900
@@ -505,6 +506,53 @@ rounding of g. A bank change and a commit that meet at one boundary give one
 re-initialization with the coefficients of the bank that is active after the
 boundary.
 
+5.9 Fast-path settings
+----------------------
+
+The fast path drives every switching phase HIGH for whole updates (one per
+error sample, 100 ns at a 10 MHz ADC). With N phases the total current then
+rises by N x (Vin - Vout) / L per unit time, about 90 A per update with eight
+phases. The error falls below FP_EXIT only some updates after the current
+has risen, at the third update in the runs below, so FP_MAX_ON is what bounds
+a pulse. The settings below keep one load step to one entry and keep the path quiet in
+steady state. The figures were measured against the plant with eight phases,
+P = 360, Vin = 12 V and a 20 A to 200 A step at 1 A/ns.
+
+==============  ==========================  =====================================================
+Setting         Range                       Reason
+==============  ==========================  =====================================================
+FP_ENTRY        1280 to 3840 (10 to 30      At 960 and below the error that follows a
+                mV), or 0xFFFF for off      fast-path pulse trips it again, and it cycles in
+                                            steady state (7 to 11 entries in 40 us at 2, 5 and
+                                            7.5 mV). At 30 mV the undershoot is 33 mV, against
+                                            21 mV at 10 mV
+FP_EXIT         0 to FP_ENTRY / 2           A negative value waits for an overshoot and tripped
+                                            OV. A value at or above FP_ENTRY leaves at once and
+                                            enters again after the holdoff. 0 is safe only with
+                                            FP_MAX_ON in its range
+FP_MAX_ON       1 to ceil(dI / (N x 11 A))  The late exit leaves FP_MAX_ON as the bound. For a
+                                            180 A step with eight phases, 2 gave 2 mV overshoot,
+                                            4 gave 23 mV, and 64 with FP_EXIT = 0 collapsed the
+                                            output. With 1 a second entry is needed
+FP_HOLDOFF      8 to 64                     The holdoff must cover the recovery of the voltage
+                                            loop after a pulse. With FP_MAX_ON = 2, 8 and 32 gave
+                                            one entry per step. 64 delays the response to a second
+                                            step by 6.4 us
+SLOPE_EN        Set with FP_SLOPE below,    The slope trigger enters one update earlier than the
+                or clear                    level trigger (11 mV undershoot against 26 mV)
+FP_SLOPE        192 to 640 (1.5 to 5 mV     64 trips on noise and cycles. 128 needs a 3-LSB ADC
+                per update)                 step and did not trip in 190 us at 20 A or 100 A, so
+                                            192 keeps one LSB of margin. 1280 enters late
+                                            (21 mV undershoot). A ramp of 100 A/us trips none of
+                                            these
+==============  ==========================  =====================================================
+
+dI is the largest load step that the fast path must carry, and 11 A is
+(Vin - Vout) / L over one update at 12 V. The fast path is off at reset
+(FP_ENTRY and FP_SLOPE at 0xFFFF, SLOPE_EN clear), and FP_MAX_ON resets to 2,
+so that enabling a trigger alone gives a bounded pulse. The fast path carries
+load steps only. A load release is left to the voltage loop.
+
 6 Divider
 =========
 
@@ -725,6 +773,99 @@ accumulator and trim cleared within two cycles. A truncation in the cycle
 before ``i_share_valid`` counts for that update, and ``i_fast`` is taken in the
 cycle of ``i_share_valid``.
 
+8.7 Balance settings
+--------------------
+
+The balance loop updates once a master period (T = P / 360 MHz). Above
+DCR / (2 pi L), 800 Hz, a trim step integrates into the phase current at
+Vin / (65536 x L), 1.83 A/ms per trim LSB at 12 V. The loop senses the IMON
+average, whose time constant is 8 x 2^AVG_SHIFT ticks (1.42 us at 6). The
+proportional gain sets the crossover and the integral gain sets a zero.
+
+``wc = BAL_KP x Vin / (2^20 x L)`` rad/s (114 x BAL_KP at 12 V)
+
+``wz = BAL_KI / (256 x BAL_KP x T)`` rad/s
+
+The delay of the average, the update and the next period start limits the
+crossover. The ranges below keep a gain margin of at least 2.5 at P = 900 and
+Vin = 13.2 V, and a zero at most a third of the crossover.
+
+==========  =============================  ====================================================
+Setting     Range                          Reason
+==========  =============================  ====================================================
+BAL_KP      256 to 1024, or 0 with         Limit about 6700 at P = 360 and 2900 at P = 900.
+            BAL_KI = 0 (off)               Measured 6144 stable and 8192 oscillating at
+                                           P = 360, 2048 stable and 3072 oscillating at
+                                           P = 900
+BAL_KI      0 to 0.0098 x BAL_KP^2         The zero stays below wc / 3 at P = 360, which is
+                                           the binding period (10240 at BAL_KP = 1024).
+                                           40960 and 65535 at BAL_KP = 1024 stayed stable but
+                                           with two to three times the trim variation. With
+                                           BAL_KP = 0 the loop is an integrator on the phase
+                                           lag and oscillates from about BAL_KI = 2048
+BAL_LIM     32 to 64, or 0 (trims held     A phase at 240 A and 10 % low DCR needs 9 LSB at
+            at zero)                       10.8 V. A trim of BAL_LIM moves a phase by up to
+                                           BAL_LIM x 0.37 A, which bounds what a failed IMON
+                                           can do
+==========  =============================  ====================================================
+
+The loop equalizes the sensed averages, so the average must hold no ripple
+that depends on the slot. Each slot's average is taken at the sharing update,
+at a fixed point of its own ripple, and at AVG_SHIFT = 6 and P = 900 that
+left 11 % spread with the loop running, against 2.9 % at AVG_SHIFT = 8.
+AVG_SHIFT should therefore give 8 x 2^AVG_SHIFT >= 2 P (7 up to P = 512, 8 up
+to P = 900), which lowers the BAL_KP limits by about 10 %. All balance
+registers reset to zero, which is the loop off.
+
+8.8 Phase current spread
+------------------------
+
+With the balance loop off every switching phase has the same mean Dp
+(section 9.8), so the phases share as their DCR allows. In steady state
+
+``Ik = I x (1 / Rk) / sum(1 / Rj)``
+
+The deviation of phase k from the per-phase mean I / N is then
+(1 / Rk) / mean(1 / Rj) - 1. For eight DCRs spaced evenly over +-10 % it lies
+between -9.5 % and +10.6 %. For any eight DCRs within +-10 % it lies between
+-16.3 % and +18.9 %.
+
+The differential current settles with L / DCR, 200 us. After a load step
+from I0 to I the deviation of phase k is
+
+``dk(t) = ((1 / Rk) / mean(1 / Rj) - 1) x (1 + (I0 / I - 1) x exp(-t x DCR / L))``
+
+when the phases had settled at I0, because a step moves every phase by the
+same current at first.
+
+The correction leaves each slot only the duty noise above
+1 / (2 pi x 11.4 us). Taken as white noise sampled once a period, that noise
+gives a phase current error of
+
+``sigma = Vin x sigma_d x sqrt(T x 4096 / (2 x 360 MHz)) / (65536 x L)``
+
+which is 0.16 A for the 36 LSB rms duty noise measured at 120 A and P = 360.
+This is an upper estimate, because most of the duty noise lies well below the
+update rate. Measured after 1 ms at the load with evenly spaced DCRs, the
+difference from the DCR share was 0.07 A rms and 0.16 A at worst over eight
+runs of eight phases. A per-phase allowance of 0.3 A covers both.
+
+The limit below applies with eight phases, P = 360, Vin = 12 V, the balance
+loop off, DCRs spread evenly over +-10 %, the load held for at least 1 ms
+(five time constants) and the currents averaged over at least 100 us.
+
+==========  =====================  ===================
+Load        DCR term               Limit (deviation)
+==========  =====================  ===================
+120 A       +10.6 % / -9.5 %       12.6 %
+240 A       +10.6 % / -9.5 %       11.6 %
+==========  =====================  ===================
+
+The limit is the DCR term plus 0.3 A over the per-phase mean, which is 2.0 %
+of 15 A and 1.0 % of 30 A. With the correction the worst deviation measured
+between 10.4 % and 11.2 % at 120 A and between 10.4 % and 10.9 % at 240 A
+over four seeds. Without it the deviation was 85 % at 120 A.
+
 9 DPWM
 ======
 
@@ -765,10 +906,11 @@ the cycle of each period start, skipped periods included.
 -----------------------
 
 Each phase latches its on-count at its period start. The count is computed
-ahead through one shared multiplier from a duty and trim that are at most 16
-cycles old.
+ahead through one shared multiplier from a duty, slot bias correction c
+(section 9.8) and trim that are at most 16 cycles old, the duty and c being
+taken in the same cycle.
 
-``Dp = clamp(D + trim, 0, 65535)``
+``Dp = clamp(D + c + trim, 0, 65535)``
 
 ``prod = Dp * P``, ``base = prod >> 16``, ``frac = prod & 0xFFFF``
 
@@ -837,6 +979,113 @@ The outputs come straight from flops. The conditions act in this order.
 
 No HIGH pulse is shorter than MIN_ON counts unless its drive was withdrawn, and
 no phase goes HIGH less than MIN_OFF counts after it left HIGH.
+
+9.8 Slot bias correction
+------------------------
+
+The error ADC runs at its own rate, which is in general not a multiple of the
+ripple frequency N / P. The sampled output ripple then aliases to a tone that
+is locked to the master period, and the compensator passes it to the duty.
+Because every slot takes its duty at its own point of the master period, each
+slot would otherwise see its own mean of that tone. With N = 8, P = 360 and an
+ADC every 36 ticks the tone has a period of P / 2, and the slots took mean
+duties up to 33 LSB apart from the mean. One duty LSB moves a phase current by
+Vin / (65536 x DCR), 0.37 A at 12 V and 0.5 mOhm, so that 33 LSB alone moves a
+phase by 12.1 A, 81 % of the 15 A per phase at 120 A. With the DCR spread the
+measured deviation was 85 %. The correction gives every switching
+slot the same long-run mean Dp. It integrates only the differences between
+the slots, leaves the common duty to the voltage loop and adds no delay to the
+path from the error sample to the on-count.
+
+Each slot j has a bias integrator bias[j] (s23, duty LSB with 12 fraction
+bits, reset to zero), which is kept by the slot and not by the phase that
+holds it. The correction of slot j is
+
+``c[j] = -rnd(bias[j], 12)``
+
+with rnd of section 2.1, so that halves round toward plus infinity also for a
+negative bias (rnd(-2048, 12) = 0, rnd(-2049, 12) = -1). c lies in [-1024,
+1024]. The on-count of a phase (section 9.3) uses the c of the slot that the
+phase holds in the master period in which the on-count is computed. It uses
+c = 0 instead when any of the following holds in that cycle.
+
+* The loop is not CLOSED.
+* The phase is not in the switching set of the master period.
+* The sampled period differs from P, or ``i_n_switching`` differs from N, so
+  that the next wrap clears the integrators, or it is the wrap cycle in which
+  they are cleared.
+
+The ramp weight of a phase (section 8.2) acts only on N8 and the sharing
+quotient (section 6.2). Dp never carries it, and a phase in RAMP_IN or
+RAMP_OUT takes the c of its slot like any other.
+
+Phase p integrates (h = 1) in a cycle when every condition below holds, and
+otherwise h = 0.
+
+* The phase is tracking (below).
+* The phase is ON, not in RAMP_IN or RAMP_OUT (``i_ramp`` low).
+* Dh is neither 0 nor 65535, where Dh is the Dp that the phase latched at its
+  last period start.
+
+A phase stops tracking in every cycle in which one of the following holds.
+
+* The loop is not CLOSED, or ``i_fast`` is high.
+* The phase is not in the switching set of the master period.
+* The sampled period differs from P, or ``i_n_switching`` differs from N.
+* The master count equals the offset of the phase's slot and the phase does
+  not start a period (section 9.2).
+* It is a wrap cycle that changes N, P, the membership of the phase or its
+  slot.
+
+It tracks again from the cycle after its first period start that falls in no
+such cycle. A phase therefore integrates nothing from ``i_fast`` rising until
+its first period start after ``i_fast`` falls, nothing from a missed offset
+or a withdrawn drive until its next period start, and nothing after it joins
+or moves until its first period start in the new slot. Slot 0 starts in the
+wrap cycle with an on-count computed before the wrap, so a phase that the
+wrap moves into slot 0 tracks from its second start. Dh is zero at reset and
+is never integrated before the phase's first period start.
+
+In cycle t the error of every phase with h = 1 is
+
+``x[p] = lim(Dh - D - trim, 128)``
+
+where D is the duty register and trim the present trim of the phase, both in
+cycle t, and lim(v, 128) limits v to [-128, 128]. With M the number of phases
+that have h = 1 in cycle t,
+
+``xm = (sum(x) * RCP[M] + 2^15) >>> 16``, with RCP of section 8.6 and
+RCP[0] = 0
+
+``e[p] = x[p] - xm`` for h = 1, and e[p] = 0 otherwise.
+
+The errors sum to zero up to the rounding of xm, so the corrections never
+shift the common duty. Each cycle updates every integrator once.
+
+``bias[j] = sat(bias[j] + e - m, 23)``
+
+Here e is the error of cycle t - 2 of the phase that holds slot j in the
+present cycle, and zero when no switching phase holds it. m is zero except at
+master count 4, where it is the mean of bias[j] over the N slots at master
+count 2, computed like xm with RCP[N]. It removes the rounding of xm that has
+built up. The update of a cycle in which the loop is not CLOSED, and that of
+the wrap cycle of a change of N or P, sets every integrator to zero instead,
+because the offsets and with them the slot biases move. Every update also
+sets bias[j] to zero for each slot j at or above N. A change of the
+membership alone keeps the integrators, and a TRI or skipped period clears
+nothing.
+
+The limit of 128 LSB bounds what one duty step can do. The slots take a step
+up to a period apart, so that the held Dp of the slots that have not yet
+started differs from those that have by the whole step. With the limit one
+step moves a correction by at most 2 x 128 x P / 4096 LSB (22 at P = 360, 56
+at P = 900), against up to dD x P / 4096 for a step dD without it. The tone
+that the correction removes lies well inside the limit.
+
+The time constant is 2^12 ticks (11.4 us). The loop gain per period is
+P / 4096, at most 0.22, so that the correction settles without overshoot. It
+does not fight the balance loop, whose trim is taken out of x and which acts
+through the phase current over many periods.
 
 10 Hint Scheduler
 =================

@@ -26,6 +26,7 @@ module mrm_dpwm_checker
     input logic        [     NPH-1:0][PH_IDX_W-1:0] i_slot,
     input logic        [PH_CNT_W-1:0]               i_n_switching,
     input trim_t       [     NPH-1:0]               i_trim,
+    input logic        [     NPH-1:0]               i_ramp,
     input logic        [     NPH-1:0]               i_period_start,
     input logic                                     i_wrap,
     input logic        [     NPH-1:0]               i_truncate,
@@ -36,6 +37,11 @@ module mrm_dpwm_checker
 
   localparam int LAT_OC_MAX = 5;
   localparam int HIST = 18;
+
+  // Slot bias correction, Block Specification section 9.8
+  localparam int BIAS_SHIFT = 12;
+  localparam longint BIAS_ACC_LIM = longint'(1) << 22;
+  localparam longint BIAS_CLIP = 128;
 
   // Statistics for the tests
   int unsigned offsets_checked = 0;
@@ -52,23 +58,29 @@ module mrm_dpwm_checker
   // ---------------------------------------------------------------------------
   // DPWM internals
   // ---------------------------------------------------------------------------
-  int   dp_now     [NPH];
-  int   on_now     [NPH];
-  int   acc_now    [NPH];
-  logic skip_now   [NPH];
+  int   dp_now           [NPH];
+  int   on_now           [NPH];
+  int   acc_now          [NPH];
+  logic skip_now         [NPH];
   int   master_now;
   int   period_now;
   int   n_act_now;
+  int   period_ahead_now;
+  logic member_now       [NPH];
+  int   slot_now         [NPH];
 
   assign master_now = int'(u_dpwm.master_cnt_r);
   assign period_now = int'(u_dpwm.period_r);
-  assign n_act_now  = int'(u_dpwm.n_act_r);
+  assign n_act_now = int'(u_dpwm.n_act_r);
+  assign period_ahead_now = int'(u_dpwm.period_ahead_r);
 
   for (genvar gp = 0; gp < NPH; gp++) begin : g_tap
-    assign dp_now[gp]   = int'(u_dpwm.g_chan[gp].u_chan.dp_r);
-    assign on_now[gp]   = int'(u_dpwm.g_chan[gp].u_chan.on_count_r);
-    assign acc_now[gp]  = int'(u_dpwm.g_chan[gp].u_chan.dither_acc_r);
+    assign dp_now[gp] = int'(u_dpwm.g_chan[gp].u_chan.dp_r);
+    assign on_now[gp] = int'(u_dpwm.g_chan[gp].u_chan.on_count_r);
+    assign acc_now[gp] = int'(u_dpwm.g_chan[gp].u_chan.dither_acc_r);
     assign skip_now[gp] = u_dpwm.g_chan[gp].u_chan.skip_r;
+    assign member_now[gp] = u_dpwm.switch_r[gp];
+    assign slot_now[gp] = int'(u_dpwm.slot_r[gp]);
   end
 
   function automatic int slot_offset(input int j, input int period, input int n);
@@ -230,6 +242,8 @@ module mrm_dpwm_checker
   int     trim_hist    [ NPH] [HIST];
   bit     skip_hist    [HIST];
   int     dp_hist      [ NPH] [HIST];
+  int     corr_hist    [ NPH] [HIST];
+  longint bias_acc_r   [ NPH];
   int     chan_acc_r   [ NPH];
   bit     forced_prev_r[ NPH];
   longint last_start_r [ NPH];
@@ -249,6 +263,128 @@ module mrm_dpwm_checker
     return (value < 0) ? 0 : (value > 65535) ? 65535 : value;
   endfunction
 
+  // Floor of a quotient by a power of two, for either sign
+  function automatic longint floor_shift(input longint value, input int shift);
+    return (value >= 0) ? (value >> shift) : -((-value + (longint'(1) << shift) - 1) >> shift);
+  endfunction
+
+  function automatic longint clip_error(input longint value);
+    return (value > BIAS_CLIP) ? BIAS_CLIP : (value < -BIAS_CLIP) ? -BIAS_CLIP : value;
+  endfunction
+
+  function automatic int bias_corr(input longint acc);
+    return -int'(floor_shift(acc + (longint'(1) << (BIAS_SHIFT - 1)), BIAS_SHIFT));
+  endfunction
+
+  // Mean by the reciprocal table of the balance loop, zero for no values
+  function automatic longint rcp_mean(input longint total, input int n);
+    return (n >= 1) ? floor_shift(total * longint'((65536 + n / 2) / n) + 32768, 16) : 0;
+  endfunction
+
+  // Slot bias registers of this cycle
+  longint bias_total_r;
+  longint bias_mean_r;
+  bit     track_r       [NPH];
+  bit     moved_r       [NPH];
+  bit     wrap_change_r;
+  int     err_r         [NPH];
+  bit     err_on_r      [NPH];
+  int     err_late_r    [NPH];
+  bit     err_late_on_r [NPH];
+  int     err_mean_r;
+
+  task automatic bias_reset();
+    bias_total_r  = 0;
+    bias_mean_r   = 0;
+    wrap_change_r = 0;
+    err_mean_r    = 0;
+    for (int p = 0; p < NPH; p++) begin
+      bias_acc_r[p]    = 0;
+      track_r[p]       = 0;
+      moved_r[p]       = 0;
+      err_r[p]         = 0;
+      err_on_r[p]      = 0;
+      err_late_r[p]    = 0;
+      err_late_on_r[p] = 0;
+    end
+  endtask
+
+  function automatic bit bias_pending();
+    return (period_ahead_now != period_now) || (int'(i_n_switching) != n_act_now);
+  endfunction
+
+  // Correction that an on-count computed in this cycle carries
+  function automatic int bias_corr_now(input int p);
+    if ((i_loop_state != LOOP_CLOSED) || !member_now[p] || bias_pending() || wrap_change_r)
+      return 0;
+    return bias_corr(bias_acc_r[slot_now[p]]);
+  endfunction
+
+  // Registers of the next cycle from the values of this cycle
+  task automatic bias_step();
+    bit     closed;
+    bit     pending;
+    bit     last;
+    bit     hit;
+    bit     stop;
+    bit     on_now;
+    longint total;
+    int     count;
+    longint sum;
+    longint next_acc[NPH];
+    closed  = (i_loop_state == LOOP_CLOSED);
+    pending = bias_pending();
+    last    = (master_now == period_now - 1);
+
+    for (int j = 0; j < NPH; j++) begin
+      sum = bias_acc_r[j];
+      for (int p = 0; p < NPH; p++)
+      if (err_late_on_r[p] && member_now[p] && (slot_now[p] == j))
+        sum += err_late_r[p] - err_mean_r;
+      if ((master_now == 4) && (j < n_act_now)) sum -= bias_mean_r;
+      if (sum > BIAS_ACC_LIM - 1) sum = BIAS_ACC_LIM - 1;
+      if (sum < -BIAS_ACC_LIM) sum = -BIAS_ACC_LIM;
+      if (!closed || wrap_change_r || (j >= n_act_now)) sum = 0;
+      next_acc[j] = sum;
+    end
+    if (master_now == 3) bias_mean_r = rcp_mean(bias_total_r, n_act_now);
+    if (master_now == 2) begin
+      bias_total_r = 0;
+      for (int j = 0; j < n_act_now; j++) bias_total_r += bias_acc_r[j];
+    end
+
+    total = 0;
+    count = 0;
+    for (int p = 0; p < NPH; p++) begin
+      if (err_on_r[p]) begin
+        total += err_r[p];
+        count++;
+      end
+    end
+    err_mean_r = int'(rcp_mean(total, count));
+    for (int p = 0; p < NPH; p++) begin
+      err_late_r[p]    = err_r[p];
+      err_late_on_r[p] = err_on_r[p];
+    end
+
+    for (int p = 0; p < NPH; p++) begin
+      hit = member_now[p] && (n_act_now > 0) &&
+          (master_now == slot_offset(slot_now[p], period_now, n_act_now));
+      stop = !closed || i_fast || !member_now[p] || pending || moved_r[p] ||
+          (hit && !i_period_start[p]);
+      on_now = track_r[p] && !stop && !i_ramp[p] && (dp_now[p] != 0) && (dp_now[p] != 65535);
+      track_r[p] = !stop && (track_r[p] || i_period_start[p]);
+      err_r[p] = int'(clip_error(longint'(dp_now[p]) - longint'(duty_reg_r) - longint'(i_trim[p])));
+      err_on_r[p] = on_now;
+    end
+    for (int p = 0; p < NPH; p++) begin
+      moved_r[p] = last && (pending || (i_switching[p] != member_now[p]) ||
+                            (int'(i_slot[p]) != slot_now[p]));
+    end
+    wrap_change_r = last && pending;
+    for (int j = 0; j < NPH; j++) bias_acc_r[j] = next_acc[j];
+  endtask
+
   always @(posedge i_clk) begin : dpwm_model
     longint c;
     int on;
@@ -263,8 +399,9 @@ module mrm_dpwm_checker
 
     c = i_cycle;
     if (in_reset()) begin
-      duty_reg_r   = 0;
-      wrap_seen_r  = 0;
+      duty_reg_r  = 0;
+      wrap_seen_r = 0;
+      bias_reset();
       wrap_check_r = 0;
       for (int k = 0; k < HIST; k++) begin
         duty_hist[k] = 0;
@@ -274,6 +411,7 @@ module mrm_dpwm_checker
         for (int k = 0; k < HIST; k++) begin
           trim_hist[p][k] = 0;
           dp_hist[p][k]   = 0;
+          corr_hist[p][k] = 0;
         end
         chan_acc_r[p]    = 0;
         forced_prev_r[p] = 0;
@@ -288,11 +426,24 @@ module mrm_dpwm_checker
       for (int k = HIST - 1; k > 0; k--) begin
         duty_hist[k] = duty_hist[k-1];
         skip_hist[k] = skip_hist[k-1];
-        for (int p = 0; p < NPH; p++) trim_hist[p][k] = trim_hist[p][k-1];
+        for (int p = 0; p < NPH; p++) begin
+          trim_hist[p][k] = trim_hist[p][k-1];
+          corr_hist[p][k] = corr_hist[p][k-1];
+        end
       end
       duty_hist[0] = duty_reg_r;
       skip_hist[0] = skip_mode_now();
-      for (int p = 0; p < NPH; p++) trim_hist[p][0] = int'(i_trim[p]);
+      for (int p = 0; p < NPH; p++) begin
+        trim_hist[p][0] = int'(i_trim[p]);
+        corr_hist[p][0] = bias_corr_now(p);
+      end
+      for (int j = 0; j < NPH; j++) begin
+        if (longint'(u_dpwm.bias_acc_r[j]) == bias_acc_r[j]) pass_n(1);
+        else
+          check(0, $sformatf(
+                "slot %0d bias integrator %0d, model %0d", j, u_dpwm.bias_acc_r[j], bias_acc_r[j]));
+      end
+      bias_step();
       if (i_duty_valid) duty_reg_r = int'(i_duty);
 
       // Period register and count latched at the wrap
@@ -358,16 +509,18 @@ module mrm_dpwm_checker
                   i_ss_skip || !i_phase_en[p];
         if (disturb) disturbed_r[p] = 1;
 
-        // dp from a recent duty and trim
+        // dp from a recent duty, bias correction and trim
         if (dp_now[p] != dp_hist[p][0]) begin
           found = 0;
           for (int i = 0; i < HIST && !found; i++)
           for (int j = 0; j < HIST && !found; j++)
-          if (clamp_dp(duty_hist[i] + trim_hist[p][j]) == dp_now[p]) found = 1;
-          check(
-              found, $sformatf(
-              "phase %0d dp %0d matches no duty and trim of the last %0d cycles", p, dp_now[p], HIST
-              ));
+          if (clamp_dp(duty_hist[i] + corr_hist[p][i] + trim_hist[p][j]) == dp_now[p]) found = 1;
+          check(found, $sformatf(
+                "phase %0d dp %0d matches no duty, correction and trim of the last %0d cycles",
+                p,
+                dp_now[p],
+                HIST
+                ));
         end
         for (int k = HIST - 1; k > 0; k--) dp_hist[p][k] = dp_hist[p][k-1];
         dp_hist[p][0] = dp_now[p];

@@ -172,8 +172,6 @@ module tb_comp;
   bit            rv_ok_next;
   bit            rv_ok_due;
   longint        timeout_due;
-  bit            p_at_limit;
-  bit            integ_at_limit;
   longint        seen_timeout;
   longint        timeout_pulses;
   bit      [2:0] request_mask;
@@ -224,8 +222,6 @@ module tb_comp;
     bank_change = 1'b0;
     coef_commit = 1'b0;
     drop_clr    = 1'b0;
-    p_at_limit  = 1'b0;
-    integ_at_limit = 1'b0;
   endtask
 
   function automatic logic [179:0] cfg_word();
@@ -372,10 +368,6 @@ module tb_comp;
         seen_close += longint'(u.state_before == LOOP_SS_CLOSED && u.state_after == LOOP_CLOSED);
         seen_trunc += longint'(trunc && u.state_before inside {LOOP_SS_CLOSED, LOOP_CLOSED});
         seen_sat += longint'(u.u == 8388607 || u.u == -8388608);
-        p_at_limit = mrm_ref_comp_get("p") == 64'sd2147483647 ||
-            mrm_ref_comp_get("p") == -64'sd2147483648;
-        integ_at_limit = mrm_ref_comp_get("i36") == (64'sd1 <<< 35) - 1 ||
-            mrm_ref_comp_get("i36") == -(64'sd1 <<< 35);
         seen_state[u.state_before]++;
         state_before = state_prev;
         outstanding  = 1'b1;
@@ -1008,18 +1000,26 @@ module tb_comp;
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
-  // The control law sits in its own instance, and the saturation covers use
-  // the model's P and I of each update, which the unit matches bit for bit.
+  localparam longint P_MAX = (64'sd1 <<< (P_W - 1)) - 1;
+  localparam longint P_MIN = -(64'sd1 <<< (P_W - 1));
+  localparam longint I_MAX = (64'sd1 <<< (I_W - 1)) - 1;
+  localparam longint I_MIN = -(64'sd1 <<< (I_W - 1));
+
   c_duty_clamp_high :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(u_dut.u_law.clamp_hi_r));
   c_duty_clamp_low :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(u_dut.u_law.clamp_lo_r));
   c_integ_freeze :
   cover property (@(posedge clk) disable iff (!rst_n)
-      u_dut.u_law.freeze && !u_dut.u_law.fast_after_r);
+      u_dut.step_r == comp_step_t'(COMP_STEP_I) && u_dut.u_law.freeze &&
+      !u_dut.u_law.fast_after_r);
   c_p_saturated :
-  cover property (@(posedge clk) disable iff (!rst_n) p_at_limit);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_dut.step_r == comp_step_t'(COMP_STEP_P) &&
+      (u_dut.u_law.p_sum > P_MAX || u_dut.u_law.p_sum < P_MIN));
   c_integ_saturated :
-  cover property (@(posedge clk) disable iff (!rst_n) integ_at_limit);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_dut.step_r == comp_step_t'(COMP_STEP_I) && !u_dut.u_law.freeze &&
+      (u_dut.u_law.integ_sum > I_MAX || u_dut.u_law.integ_sum < I_MIN));
 
 endmodule

@@ -14,6 +14,14 @@ module tb_dpwm;
   localparam int LONG_AGO = 1 << 20;
   localparam int REPORT_MAX = 10;
 
+  // Slot bias correction, Block Specification section 9.8
+  localparam int BIAS_SHIFT = 12;
+  localparam longint BIAS_ACC_LIM = longint'(1) << 22;
+  localparam longint BIAS_CLIP = 128;
+  localparam int BIAS_TOL = 3;
+  localparam int BIAS_LOST_MAX = 64;
+  localparam int BIAS_LOST_STEP = 200;
+
   // ---------------------------------------------------------------------------
   // Checks and coverage items
   // ---------------------------------------------------------------------------
@@ -40,6 +48,7 @@ module tb_dpwm;
     E_SKIP_LOW,
     E_EARLY_TRI,
     E_FAST_RISE,
+    E_BIAS,
     E_N
   } check_e;
 
@@ -65,6 +74,9 @@ module tb_dpwm;
     C_FAST_END,
     C_WITHDRAWN,
     C_FORCE_LOW,
+    C_BIAS,
+    C_BIAS_RUN,
+    C_BIAS_WAIT,
     C_N
   } cover_e;
 
@@ -90,7 +102,8 @@ module tb_dpwm;
       "high after overcurrent",
       "skip-mode low",
       "early tri",
-      "fast rise"
+      "fast rise",
+      "slot bias"
   };
 
   string cover_name[C_N] = '{
@@ -114,7 +127,10 @@ module tb_dpwm;
       "fast blocked after truncation",
       "fast ends",
       "withdrawn pulses",
-      "forced low"
+      "forced low",
+      "bias corrections",
+      "bias integrations",
+      "bias waits for a start"
   };
 
   int err_count[E_N];
@@ -138,6 +154,7 @@ module tb_dpwm;
   logic [NPH-1:0][PH_IDX_W-1:0] slot;
   logic [PH_CNT_W-1:0] n_switching;
   trim_t [NPH-1:0] trim;
+  logic [NPH-1:0] ramp;
   logic [NPH-1:0] drive_ok;
   logic [NPH-1:0] truncate;
   logic [NPH-1:0] oc_hold;
@@ -168,6 +185,7 @@ module tb_dpwm;
       .i_slot        (slot),
       .i_n_switching (n_switching),
       .i_trim        (trim),
+      .i_ramp        (ramp),
       .i_drive_ok    (drive_ok),
       .i_truncate    (truncate),
       .i_oc_hold     (oc_hold),
@@ -223,6 +241,24 @@ module tb_dpwm;
 
   function automatic int clamp_period(int v);
     return min_int(max_int(v, PERIOD_MIN), PERIOD_MAX);
+  endfunction
+
+  // Floor of a quotient by a power of two, for either sign
+  function automatic longint floor_shift(longint value, int shift);
+    return (value >= 0) ? (value >> shift) : -((-value + (longint'(1) << shift) - 1) >> shift);
+  endfunction
+
+  function automatic longint clip_error(longint value);
+    return (value > BIAS_CLIP) ? BIAS_CLIP : (value < -BIAS_CLIP) ? -BIAS_CLIP : value;
+  endfunction
+
+  function automatic int bias_corr(longint acc);
+    return -int'(floor_shift(acc + (longint'(1) << (BIAS_SHIFT - 1)), BIAS_SHIFT));
+  endfunction
+
+  // Mean by the reciprocal table of the balance loop, zero for no values
+  function automatic longint rcp_mean(longint total, int n);
+    return (n >= 1) ? floor_shift(total * longint'((65536 + n / 2) / n) + 32768, 16) : 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -617,6 +653,116 @@ module tb_dpwm;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Slot bias model, registers of the present cycle
+  // ---------------------------------------------------------------------------
+  longint m_bias        [NPH];
+  longint m_bias_total;
+  longint m_bias_mean;
+  logic   m_track       [NPH];
+  logic   m_moved       [NPH];
+  logic   m_wrap_change;
+  int     m_err         [NPH];
+  logic   m_err_on      [NPH];
+  int     m_err_late    [NPH];
+  logic   m_err_late_on [NPH];
+  int     m_err_mean;
+
+  task automatic bias_reset();
+    m_bias_total  = 0;
+    m_bias_mean   = 0;
+    m_wrap_change = 1'b0;
+    m_err_mean    = 0;
+    for (int p = 0; p < NPH; p++) begin
+      m_bias[p]        = 0;
+      m_track[p]       = 1'b0;
+      m_moved[p]       = 1'b0;
+      m_err[p]         = 0;
+      m_err_on[p]      = 1'b0;
+      m_err_late[p]    = 0;
+      m_err_late_on[p] = 1'b0;
+    end
+  endtask
+
+  function automatic bit bias_pending();
+    return (m_per_next != m_per) || (int'(n_switching) != m_n);
+  endfunction
+
+  // Correction that an on-count computed in this cycle carries
+  function automatic int bias_corr_now(int p);
+    if ((loop_state != LOOP_CLOSED) || !m_member[p] || bias_pending() || m_wrap_change) return 0;
+    return bias_corr(m_bias[m_slot[p]]);
+  endfunction
+
+  // Registers of the next cycle from this cycle's values
+  task automatic bias_step();
+    bit     closed;
+    bit     pending;
+    bit     last;
+    bit     hit;
+    bit     stop;
+    bit     on_now   [NPH];
+    int     dh;
+    longint error;
+    longint total;
+    int     count;
+    longint sum;
+    longint next_bias[NPH];
+    closed  = (loop_state == LOOP_CLOSED);
+    pending = bias_pending();
+    last    = (m_cnt == m_per - 1);
+
+    // Integrate into the slots and clear
+    for (int j = 0; j < NPH; j++) begin
+      sum = m_bias[j];
+      for (int p = 0; p < NPH; p++)
+      if (m_err_late_on[p] && m_member[p] && (m_slot[p] == j)) sum += m_err_late[p] - m_err_mean;
+      if ((m_cnt == 4) && (j < m_n)) sum -= m_bias_mean;
+      sum = (sum > BIAS_ACC_LIM - 1) ? BIAS_ACC_LIM - 1 : (sum < -BIAS_ACC_LIM) ? -BIAS_ACC_LIM : sum;
+      if (!closed || m_wrap_change || (j >= m_n)) sum = 0;
+      next_bias[j] = sum;
+    end
+    if (m_cnt == 3) m_bias_mean = rcp_mean(m_bias_total, m_n);
+    if (m_cnt == 2) begin
+      m_bias_total = 0;
+      for (int j = 0; j < m_n; j++) m_bias_total += m_bias[j];
+    end
+
+    // Mean error of the phases that integrated a cycle ago
+    total = 0;
+    count = 0;
+    for (int p = 0; p < NPH; p++) begin
+      if (m_err_on[p]) begin
+        total += m_err[p];
+        count++;
+      end
+    end
+    m_err_mean = int'(rcp_mean(total, count));
+    for (int p = 0; p < NPH; p++) begin
+      m_err_late[p]    = m_err[p];
+      m_err_late_on[p] = m_err_on[p];
+    end
+
+    // Tracking and the errors of this cycle
+    for (int p = 0; p < NPH; p++) begin
+      hit = m_member[p] && (m_n > 0) && (m_cnt == offset_ref(m_slot[p], m_per, m_n));
+      stop = !closed || fast || !m_member[p] || pending || m_moved[p] || (hit && !period_start[p]);
+      dh = int'(tap_dp[p]);
+      on_now[p] = m_track[p] && !stop && !ramp[p] && (dh != 0) && (dh != 65535);
+      m_track[p] = !stop && (m_track[p] || period_start[p]);
+      error = longint'(dh) - longint'(m_dreg) - longint'(trim[p]);
+      m_err[p] = int'(clip_error(error));
+      m_err_on[p] = on_now[p];
+      if (on_now[p]) cover_count[C_BIAS_RUN]++;
+      if (m_member[p] && closed && !stop && !m_track[p]) cover_count[C_BIAS_WAIT]++;
+    end
+    for (int p = 0; p < NPH; p++) begin
+      m_moved[p] = last && (pending || (switching[p] != m_member[p]) || (int'(slot[p]) != m_slot[p]));
+    end
+    m_wrap_change = last && pending;
+    for (int j = 0; j < NPH; j++) m_bias[j] = next_bias[j];
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Checker, one step per cycle between clock edges
   // ---------------------------------------------------------------------------
   always @(negedge clk) begin
@@ -624,6 +770,7 @@ module tb_dpwm;
     cyc++;
     if (!q_rst_n) begin
       model_reset();
+      bias_reset();
     end else begin
       step_master(member_prev);
       for (int p = 0; p < NPH; p++) begin
@@ -632,7 +779,18 @@ module tb_dpwm;
       end
       if (q_duty_valid) m_dreg = int'(q_duty);
     end
-    for (int p = 0; p < NPH; p++) cand[cyc%HIST][p] = rst_n ? clamp_dp(m_dreg, int'(trim[p])) : 0;
+
+    // Slot integrators against the model, then the candidates of this cycle
+    for (int j = 0; j < NPH; j++) begin
+      if (longint'(dut.bias_acc_r[j]) != m_bias[j])
+        fail(E_BIAS, j, $sformatf("slot integrator %0d, expected %0d", dut.bias_acc_r[j], m_bias[j]
+             ));
+      if (bias_corr(m_bias[j]) != 0) cover_count[C_BIAS]++;
+    end
+    for (int p = 0; p < NPH; p++)
+    cand[cyc%HIST][p] = rst_n ? clamp_dp(m_dreg + bias_corr_now(p), int'(trim[p])) : 0;
+    if (rst_n) bias_step();
+    else bias_reset();
 
     q_rst_n       = rst_n;
     q_cfg         = cfg;
@@ -672,6 +830,16 @@ module tb_dpwm;
   int k_ss_toggle;
   int k_skip_toggle;
   int k_mode_ss;
+  int k_pattern;
+  int k_full_set;
+  int k_bias_warm;
+  int k_ramp;
+  int k_open;
+  int k_lost;
+
+  // Duty offsets of a ripple alias at half the master period
+  int pattern         [  5] = '{33, 0, -11, 6, 39};
+  int pattern_step;
 
   int drop_left       [NPH];
   int oc_left         [NPH];
@@ -687,7 +855,8 @@ module tb_dpwm;
     logic [NPH-1:0] set;
     int rank;
     set = NPH'($urandom);
-    if (chance(k_empty_set)) set = '0;
+    if (k_full_set != 0) set = '1;
+    else if (chance(k_empty_set)) set = '0;
     else if (set == '0) set[$urandom_range(NPH-1)] = 1'b1;
     rank = 0;
     for (int p = 0; p < NPH; p++) begin
@@ -705,6 +874,12 @@ module tb_dpwm;
     if (duty_timer == 0) begin
       duty_valid = 1'b1;
       duty       = duty_t'($urandom_range(k_duty_max, k_duty_min));
+      if (k_pattern != 0) begin
+        // A lost drive comes with a duty step, which the voltage loop would make
+        if ((k_lost != 0) && (step >= k_bias_warm / 2)) duty = duty + duty_t'(BIAS_LOST_STEP);
+        duty = duty_t'(int'(duty) + pattern[pattern_step]);
+        pattern_step = (pattern_step + 1) % 5;
+      end
       duty_timer = 35;
     end else begin
       duty_timer--;
@@ -724,7 +899,8 @@ module tb_dpwm;
     for (int p = 0; p < NPH; p++) begin
       if ((drop_left[p] == 0) && chance(k_drop)) drop_left[p] = $urandom_range(200, 1);
       if ((force_left[p] == 0) && chance(k_force)) force_left[p] = $urandom_range(300, 1);
-      drive_ok[p]  = (drop_left[p] == 0) && (force_left[p] == 0 || chance(16384));
+      drive_ok[p] = (drop_left[p] == 0) && (force_left[p] == 0 || chance(16384));
+      if ((k_lost == p + 1) && (step >= k_bias_warm / 2)) drive_ok[p] = 1'b0;
       force_low[p] = (force_left[p] != 0);
       if (drop_left[p] != 0) drop_left[p]--;
       if (force_left[p] != 0) force_left[p]--;
@@ -749,7 +925,9 @@ module tb_dpwm;
     for (int p = 0; p < NPH; p++) zc[p] = chance(k_zc);
     if (chance(k_ss_toggle)) ss_skip = !ss_skip;
     if (chance(k_skip_toggle)) cfg.skip_en = !cfg.skip_en;
-    loop_state = (k_mode_ss != 0) ? LOOP_SS : LOOP_CLOSED;
+    for (int p = 0; p < NPH; p++) if (chance(k_ramp)) ramp[p] = !ramp[p];
+    if (k_mode_ss != 0) loop_state = LOOP_SS;
+    else if (chance(k_open)) loop_state = (loop_state == LOOP_CLOSED) ? LOOP_WAIT : LOOP_CLOSED;
   endtask
 
   task automatic knobs_quiet();
@@ -770,6 +948,91 @@ module tb_dpwm;
     k_ss_toggle     = 0;
     k_skip_toggle   = 0;
     k_mode_ss       = 0;
+    k_pattern       = 0;
+    k_full_set      = 0;
+    k_bias_warm     = 0;
+    k_ramp          = 0;
+    k_open          = 0;
+    k_lost          = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Mean Dp of every phase
+  // ---------------------------------------------------------------------------
+  logic   bias_window;
+  longint bias_starts   [NPH];
+  longint bias_dp_sum   [NPH];
+  longint bias_raw_sum  [NPH];
+  int     bias_corr_max;
+
+  always @(negedge clk) begin
+    if (bias_window && rst_n) begin
+      for (int j = 0; j < NPH; j++) begin
+        int corr;
+        corr = bias_corr(longint'(dut.bias_acc_r[j]));
+        bias_corr_max = max_int(bias_corr_max, (corr < 0) ? -corr : corr);
+      end
+      for (int p = 0; p < NPH; p++) begin
+        if (period_start[p]) begin
+          bias_starts[p]++;
+          bias_dp_sum[p] += longint'(tap_dp[p]);
+          bias_raw_sum[p] += longint'(m_dreg);
+        end
+      end
+    end
+  end
+
+  // Every slot's mean Dp must sit at the mean over the slots, which the
+  // correction must not move. The duty at the starts must differ by slot, or
+  // the case proves nothing. A phase whose drive is lost holds its slot
+  // without starting, so the others must neither move nor wind up.
+  task automatic check_bias();
+    real dp_mean  [NPH];
+    real raw_mean [NPH];
+    real dp_all;
+    real raw_all;
+    real raw_low;
+    real raw_high;
+    int  count;
+    dp_all = 0.0;
+    raw_all = 0.0;
+    raw_low = 65536.0;
+    raw_high = -1.0;
+    count = 0;
+    for (int p = 0; p < NPH; p++) begin
+      if (k_lost == p + 1) continue;
+      if (bias_starts[p] == 0) begin
+        fail(E_BIAS, p, "no period start in the measurement window");
+        return;
+      end
+      dp_mean[p]  = real'(bias_dp_sum[p]) / real'(bias_starts[p]);
+      raw_mean[p] = real'(bias_raw_sum[p]) / real'(bias_starts[p]);
+      dp_all += dp_mean[p];
+      raw_all += raw_mean[p];
+      raw_low  = (raw_mean[p] < raw_low) ? raw_mean[p] : raw_low;
+      raw_high = (raw_mean[p] > raw_high) ? raw_mean[p] : raw_high;
+      count++;
+    end
+    dp_all  = dp_all / count;
+    raw_all = raw_all / count;
+    for (int p = 0; p < NPH; p++) begin
+      if (k_lost == p + 1) continue;
+      $display("  phase %0d: mean Dp %.2f, duty at its starts %.2f", p, dp_mean[p], raw_mean[p]);
+      if ((dp_mean[p] - dp_all > BIAS_TOL) || (dp_all - dp_mean[p] > BIAS_TOL))
+        fail(E_BIAS, p, $sformatf("mean Dp %.2f, mean over the slots %.2f", dp_mean[p], dp_all));
+    end
+    $display("  largest correction %0d", bias_corr_max);
+    if (k_lost != 0) begin
+      if (bias_starts[k_lost-1] != 0) fail(E_BIAS, k_lost - 1, "started without drive");
+      if (bias_corr_max > BIAS_LOST_MAX)
+        fail(E_BIAS, k_lost - 1, $sformatf("correction of %0d with a lost drive", bias_corr_max));
+    end else if ((dp_all - raw_all > BIAS_TOL) || (raw_all - dp_all > BIAS_TOL)) begin
+      fail(E_BIAS, 0, $sformatf(
+           "mean Dp over the slots %.2f, duty at the starts %.2f", dp_all, raw_all));
+    end
+    if (raw_high - raw_low < 20.0)
+      fail(E_BIAS, 0, $sformatf("stimulus: duty at the starts spreads only %.2f", raw_high - raw_low
+           ));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -783,26 +1046,33 @@ module tb_dpwm;
     for (int c = 0; c < E_N; c++) err_count[c] = 0;
     for (int c = 0; c < C_N; c++) cover_count[c] = 0;
 
-    rst_n       = 1'b0;
-    cfg         = '0;
-    cfg.period  = per;
-    cfg.min_on  = MINT_W'(min_on);
-    cfg.min_off = MINT_W'(min_off);
-    cfg.skip_en = skip_en;
-    duty_valid  = 1'b0;
-    duty        = '0;
-    fast        = 1'b0;
-    ss_skip     = 1'b0;
-    loop_state  = LOOP_CLOSED;
-    drive_ok    = '1;
-    truncate    = '0;
-    oc_hold     = '0;
-    force_low   = '0;
-    zc          = '0;
-    trim        = '0;
-    fast_left   = 0;
-    duty_timer  = 0;
+    rst_n         = 1'b0;
+    cfg           = '0;
+    cfg.period    = per;
+    cfg.min_on    = MINT_W'(min_on);
+    cfg.min_off   = MINT_W'(min_off);
+    cfg.skip_en   = skip_en;
+    duty_valid    = 1'b0;
+    duty          = '0;
+    fast          = 1'b0;
+    ss_skip       = 1'b0;
+    loop_state    = LOOP_CLOSED;
+    drive_ok      = '1;
+    truncate      = '0;
+    oc_hold       = '0;
+    force_low     = '0;
+    zc            = '0;
+    trim          = '0;
+    ramp          = '0;
+    fast_left     = 0;
+    duty_timer    = 0;
+    pattern_step  = 0;
+    bias_window   = 1'b0;
+    bias_corr_max = 0;
     for (int p = 0; p < NPH; p++) begin
+      bias_starts[p] = 0;
+      bias_dp_sum[p] = 0;
+      bias_raw_sum[p] = 0;
       drop_left[p]  = 0;
       oc_left[p]    = 0;
       force_left[p] = 0;
@@ -814,8 +1084,10 @@ module tb_dpwm;
     for (int step = 0; step < cycles; step++) begin
       @(posedge clk);
       #1 drive_inputs(step);
+      bias_window = (k_pattern != 0) && (step >= k_bias_warm);
     end
     repeat (2) @(posedge clk);
+    if (k_pattern != 0) check_bias();
 
     errors = 0;
     for (int c = 0; c < E_N; c++) begin
@@ -866,8 +1138,19 @@ module tb_dpwm;
     k_duty_min      = 2000;
     k_trim          = 3000;
     k_trim_change   = 200;
+    k_ramp          = 20;
+    k_open          = 5;
     run_scenario("respacing", seed_cycles, 11, 18, 1'b0, 10'd500,
-                 '{C_START, C_CARRY, C_N_CHANGE, C_P_CHANGE, C_SPAN_CHANGE, C_WAIT});
+                 '{
+                     C_START,
+                     C_CARRY,
+                     C_N_CHANGE,
+                     C_P_CHANGE,
+                     C_SPAN_CHANGE,
+                     C_WAIT,
+                     C_BIAS_RUN,
+                     C_BIAS_WAIT
+                 });
 
     // Limits: raise, cap and Dp clamps with long minimum times
     knobs_quiet();
@@ -934,6 +1217,21 @@ module tb_dpwm;
     k_force      = 15;
     run_scenario("drive", seed_cycles, 30, 25, 1'b0, 10'd700, '{C_WITHDRAWN, C_FORCE_LOW, C_START});
 
+    // Duty with a pattern at half the master period, every slot at one mean
+    knobs_quiet();
+    k_duty_max  = 4160;
+    k_duty_min  = 4140;
+    k_pattern   = 1;
+    k_full_set  = 1;
+    k_bias_warm = 4 * (1 << BIAS_SHIFT);
+    run_scenario("slot bias", 16 * (1 << BIAS_SHIFT), 11, 18, 1'b0, 10'd360,
+                 '{C_START, C_BIAS, C_BIAS_RUN});
+
+    // The same with the drive of one phase lost after the correction settled
+    k_lost = 4;
+    run_scenario("slot bias, drive lost", 16 * (1 << BIAS_SHIFT), 11, 18, 1'b0, 10'd360,
+                 '{C_START, C_BIAS, C_BIAS_RUN, C_BIAS_WAIT});
+
     // Everything at once, truncate and hold not always equal
     knobs_quiet();
     k_set_change    = 80;
@@ -952,6 +1250,8 @@ module tb_dpwm;
     k_zc            = 1500;
     k_ss_toggle     = 40;
     k_skip_toggle   = 40;
+    k_ramp          = 40;
+    k_open          = 10;
     run_scenario("mixed", 2 * seed_cycles, 15, 22, 1'b0, 10'd360,
                  '{C_START, C_TRUNC, C_FAST_RISE, C_N_CHANGE, C_P_CHANGE, C_ZC_TRI});
 
