@@ -772,6 +772,65 @@ module tb_comp;
     check("o_ss_timeout pulses of the held soft start", timeout_pulses - pulses_start, 1);
   endtask
 
+  // Closed ramp held by its lag until the 256th sample, which is the last
+  // closed-ramp update and still times out with SS_TIMEOUT 1
+  task automatic timeout_close_episode();
+    longint timeouts_start = seen_timeout;
+    longint pulses_start   = timeout_pulses;
+    int     saved_trunc    = trunc_percent;
+
+    for (int n = 0; n < 40; n++) begin
+      step();
+      check_outputs();
+      idle_inputs();
+      rail_run = 1'b0;
+      if (n == 20) begin
+        cfg.ll_en      = 1'b0;
+        itot_valid     = 1'b1;
+        itot           = '0;
+        cfg.ss_timeout = 16'd1;
+        cfg.ss_step    = 16'd64;
+        cfg.vref       = RST_VREF;
+        trunc_percent  = 0;
+        trunc_hold     = 1'b0;
+        phases_ready   = 1'b1;
+        send_cfg();
+      end
+      if (n == 30) begin
+        send_rv(1'b1);
+        ff_valid = 1'b1;
+        ff       = ff_t'(TWIN_FF);
+        ff_stale = 1'b0;
+      end
+      if (n == 39) rail_run = 1'b1;
+      end_cycle();
+    end
+
+    // hand-over at tgt 64, holds at lag 1536 above B = 1504, then the close
+    while (mrm_ref_comp_get("state") != LOOP_CLOSED || cycle - last_accept <= SETTLE) begin
+      step();
+      check_outputs();
+      idle_inputs();
+      if (cycle >= next_sample && mrm_ref_comp_get("state") != LOOP_CLOSED) begin
+        err_valid = 1'b1;
+        if (mrm_ref_comp_get("state") == LOOP_SS_CLOSED && mrm_ref_comp_get("ss_count") < 255) begin
+          err_raw  = -10'sd25;
+          err_filt = -16'sd1600;
+        end else begin
+          err_raw  = -10'sd1;
+          err_filt = -16'sd64;
+        end
+        next_sample = cycle + 24;
+      end
+      end_cycle();
+    end
+    check("samples of the held closed ramp", mrm_ref_comp_get("ss_count"), 256);
+    check("timeouts at the last closed-ramp update", seen_timeout - timeouts_start, 1);
+    check("o_ss_timeout pulses at the last closed-ramp update", timeout_pulses - pulses_start, 1);
+    cfg.ss_timeout = RST_SS_TIMEOUT;
+    trunc_percent  = saved_trunc;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Twin run: closed loop with a designed bank and small e
   // ---------------------------------------------------------------------------
@@ -941,6 +1000,7 @@ module tb_comp;
     random_run(RANDOM_UPDATES / 2);
     stale_episode();
     timeout_episode();
+    timeout_close_episode();
 
     // synchronous reset in the middle of the run
     step();
