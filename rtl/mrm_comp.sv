@@ -107,6 +107,7 @@ module mrm_comp
   logic                     accept;
   coef_set_t                coef;
   logic                     coef_reinit;
+  logic                     reinit;
 
   assign busy = (step_r != '0);
 
@@ -240,7 +241,7 @@ module mrm_comp
   logic    [VREF_E_W-1:0] vref_e_r;
   logic                   skip_en_r;
   period_t                period_r;
-  logic    [  MINT_W-1:0] min_on_r;
+  logic    [  MINT_W-1:0] skip_floor_r;
   logic                   slope_en_r;
   u16_t                   fp_entry_r;
   s16_t                   fp_exit_r;
@@ -263,7 +264,7 @@ module mrm_comp
       vref_e_r     <= '0;
       skip_en_r    <= 1'b0;
       period_r     <= '0;
-      min_on_r     <= '0;
+      skip_floor_r <= '0;
       slope_en_r   <= 1'b0;
       fp_entry_r   <= '0;
       fp_exit_r    <= '0;
@@ -286,7 +287,7 @@ module mrm_comp
         vref_e_r     <= VREF_E_W'(i_cfg.vref) * VREF_E_W'(VREF_TO_E);
         skip_en_r    <= i_cfg.skip_en;
         period_r     <= i_cfg.period;
-        min_on_r     <= i_cfg.min_on;
+        skip_floor_r <= (i_cfg.min_on == '0) ? '0 : i_cfg.min_on - 1'b1;
         slope_en_r   <= i_cfg.slope_en;
         fp_entry_r   <= i_cfg.fp_entry;
         fp_exit_r    <= i_cfg.fp_exit;
@@ -351,6 +352,10 @@ module mrm_comp
   assign closed_ok = closed_mode && !stopped;
   assign tstep_load  = (step_r == comp_step_t'(COMP_STEP_G + COMP_MUL_LAT)) &&
       (mode == LOOP_SS) && handover;
+
+  // The last closed-ramp update re-initializes as a bank change does, and a
+  // request at the same boundary adds no second one.
+  assign reinit = coef_reinit || last;
 
   // ---------------------------------------------------------------------------
   // Update sequencer
@@ -433,7 +438,7 @@ module mrm_comp
           mul_b     = $signed({{(COMP_MUL_B_W - 16) {1'b0}}, ss_step_r});
           mul_round = ROUND_16;
         end else begin
-          mul_issue = closed_ok && coef_reinit;
+          mul_issue = closed_ok && reinit;
           mul_a     = COMP_MUL_A_W'(coef.g);
           mul_b     = COMP_MUL_B_W'(e1);
           mul_round = ROUND_B;
@@ -530,33 +535,33 @@ module mrm_comp
   logic skip_low;
 
   mrm_comp_law u_law (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_step       (step_r),
-      .i_mode       (mode),
-      .i_law        (closed_mode),
-      .i_closed_ok  (closed_ok),
-      .i_clear      (state_clear),
-      .i_handover   ((mode == LOOP_SS) && handover && !stopped),
-      .i_last       (last),
-      .i_skip_en    (skip_en_r),
-      .i_trunc      (trunc_r),
-      .i_e          (e_now),
-      .i_err_neg    (err_raw_r[VERR_W-1]),
-      .i_ramp       (ramp_used),
-      .i_fast_next  (fast_next),
-      .i_coef_reinit(coef_reinit),
-      .i_prod       (prod_r),
-      .i_draw_hi    (draw_hi),
-      .i_draw_lo    (draw_lo),
-      .i_skip_low   (skip_low),
-      .o_e1         (e1),
-      .o_e2         (e2),
-      .o_p1         (p1),
-      .o_p2         (p2),
-      .o_onepu      (onepu),
-      .o_u          (o_u),
-      .o_integ      (o_integ)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_step     (step_r),
+      .i_mode     (mode),
+      .i_law      (closed_mode),
+      .i_closed_ok(closed_ok),
+      .i_clear    (state_clear),
+      .i_handover ((mode == LOOP_SS) && handover && !stopped),
+      .i_last     (last),
+      .i_skip_en  (skip_en_r),
+      .i_trunc    (trunc_r),
+      .i_e        (e_now),
+      .i_err_neg  (err_raw_r[VERR_W-1]),
+      .i_ramp     (ramp_used),
+      .i_fast_next(fast_next),
+      .i_reinit   (reinit),
+      .i_prod     (prod_r),
+      .i_draw_hi  (draw_hi),
+      .i_draw_lo  (draw_lo),
+      .i_skip_low (skip_low),
+      .o_e1       (e1),
+      .o_e2       (e2),
+      .o_p1       (p1),
+      .o_p2       (p2),
+      .o_onepu    (onepu),
+      .o_u        (o_u),
+      .o_integ    (o_integ)
   );
 
   // ---------------------------------------------------------------------------
@@ -605,10 +610,11 @@ module mrm_comp
   assign o_duty       = duty_r;
 
   // ---------------------------------------------------------------------------
-  // Pulse below MIN_ON in skip mode
+  // Skip-mode low flag
   // ---------------------------------------------------------------------------
   // The flag is ready one step after the duty, ahead of its use in the next
-  // update and in a re-initialization.
+  // update and in a re-initialization. The floor is MIN_ON - 1 because the
+  // dither carry still lifts a base of MIN_ON - 1 to a full pulse.
   localparam int PULSE_W = DUTY_W + PERIOD_W;
 
   duty_t               draw_r;
@@ -629,7 +635,7 @@ module mrm_comp
         skip_mode_r <= skip_en_r || (mode != LOOP_CLOSED);
       end
       if (update_end) begin
-        skip_low_r <= skip_mode_r && (pulse_full < (PULSE_W'(min_on_r) << DUTY_W));
+        skip_low_r <= skip_mode_r && (pulse_full < (PULSE_W'(skip_floor_r) << DUTY_W));
       end
     end
   end
@@ -698,6 +704,12 @@ module mrm_comp
   a_skip_low_closed :
   assert property ((step_r == comp_step_t'(COMP_STEP_G)) && skip_low_r && (mode == LOOP_CLOSED) |->
       skip_en_r);
+
+  // Re-initialization at the end of the closed ramp
+  a_last_reinit :
+  assert property ((step_r == comp_step_t'(COMP_STEP_G)) && closed_ok && last |-> mul_issue);
+  a_last_in_ramp :
+  assert property ((step_r == comp_step_t'(COMP_STEP_G)) && last |-> (mode == LOOP_SS_CLOSED));
 
   // Fast path
   a_fast_closed :

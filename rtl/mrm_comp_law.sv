@@ -21,7 +21,7 @@ module mrm_comp_law
     input  logic                     i_err_neg,
     input  logic        [RAMP_W-1:0] i_ramp,
     input  logic                     i_fast_next,
-    input  logic                     i_coef_reinit,
+    input  logic                     i_reinit,
     // Shared multiplier and duty
     input  comp_prod_t               i_prod,
     input  logic                     i_draw_hi,
@@ -207,7 +207,7 @@ module mrm_comp_law
   end
 
   // ---------------------------------------------------------------------------
-  // Re-initialization after a bank change or commit
+  // Re-initialization after a bank change, a commit or the closed ramp
   // ---------------------------------------------------------------------------
   // Ir and the P that keeps I are registered first, then the limit picks one
   // of the two P values, so that no step holds two wide adds in a row.
@@ -307,9 +307,9 @@ module mrm_comp_law
           // of update n joins its other flags here.
           comp_step_t'(COMP_STEP_G): begin
             clamp_lo_r <= clamp_lo_r || i_skip_low;
-            reinit_r   <= i_coef_reinit;
+            reinit_r   <= i_reinit;
             past_sum_r <= '0;
-            if (i_coef_reinit) begin
+            if (i_reinit) begin
               e2_r <= e1_r;
             end
           end

@@ -315,22 +315,25 @@ module mrm_comp_start
   // ---------------------------------------------------------------------------
   // Soft-start timeout
   // ---------------------------------------------------------------------------
+  // The sample of the last closed-ramp update is accepted in SS_CLOSED, so it
+  // counts and can still time out.
   logic [SS_COUNT_W-1:0] ss_count_r;
   logic [SS_COUNT_W-1:0] ss_count_inc;
+  logic                  ss_counting;
   logic                  ss_timeout_r;
 
   assign ss_count_inc = ss_count_r + 1'b1;
+  assign ss_counting  = i_accept && (state_r != LOOP_OFF) && (state_r != LOOP_CLOSED);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ss_count_r   <= '0;
       ss_timeout_r <= 1'b0;
     end else begin
-      ss_timeout_r <= i_accept && (state_r != LOOP_OFF) && (state_r != LOOP_CLOSED) &&
-          (i_ss_timeout != '0) && (ss_count_inc == {i_ss_timeout, 8'd0});
+      ss_timeout_r <= ss_counting && (i_ss_timeout != '0) && (ss_count_inc == {i_ss_timeout, 8'd0});
       if (state_r == LOOP_OFF) begin
         ss_count_r <= '0;
-      end else if (i_accept && (ss_count_r != '1)) begin
+      end else if (ss_counting && (ss_count_r != '1)) begin
         ss_count_r <= ss_count_inc;
       end
     end
@@ -435,6 +438,10 @@ module mrm_comp_start
   assert property (o_ss_timeout |=> !o_ss_timeout);
   a_timeout_not_closed :
   assert property (o_ss_timeout |-> $past(!in_closed && (state_r != LOOP_OFF)));
+  a_timeout_after_accept :
+  assert property (o_ss_timeout |-> $past(i_accept) && (ss_count_r == {$past(i_ss_timeout), 8'd0}));
+  a_count_held_closed :
+  assert property (in_closed |=> $stable(ss_count_r));
 `endif
 
 endmodule
