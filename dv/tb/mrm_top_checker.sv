@@ -144,35 +144,35 @@ module mrm_top_checker
     int     duty_max;
   } update_t;
 
-  update_t            update_q       [$];
-  update_t            e_q            [$];
-  longint             verr_port_q    [$];
-  int                 verr_data_q    [$];
+  update_t                 update_q           [$];
+  update_t                 e_q                [$];
+  longint                  verr_port_q        [$];
+  int                      verr_data_q        [$];
 
-  logic   [13*32-1:0] comp_cfg_r;
-  bank_t              bank_r;
-  logic               rail_run_r;
-  logic               rv_ok_r;
-  logic               ff_stale_r;
-  logic               fast_model_r;
-  longint             fast_due_r;
-  int                 facc_r;
-  int                 drops_exp_r;
-  longint             droop_due_r;
-  int                 droop_exp_r;
-  int                 duty_prev_u_r;
-  int                 duty_prev_i_r;
-  logic               duty_prev_ok_r;
-  logic               head_closed_r;
-  int                 head_duty_min_r;
-  int                 head_duty_max_r;
-  longint             timeout_due_r;
-  int unsigned        timeout_pulses = 0;
-  longint             trunc_due_r;
-  logic               trunc_exp_r;
-  int unsigned        trunc_checked = 0;
-  logic               lat_pending_r;
-  int                 lat_age_r;
+  logic        [13*32-1:0] comp_cfg_r;
+  bank_t                   bank_r;
+  logic                    rail_run_r;
+  logic                    rv_ok_r;
+  logic                    ff_stale_r;
+  logic                    fast_model_r;
+  longint                  fast_due_r;
+  int                      facc_r;
+  int                      drops_exp_r;
+  longint                  droop_due_r;
+  int                      droop_exp_r;
+  int                      duty_prev_u_r;
+  int                      duty_prev_i_r;
+  logic                    duty_prev_ok_r;
+  logic                    head_closed_r;
+  int                      head_duty_min_r;
+  int                      head_duty_max_r;
+  longint                  timeout_due_r;
+  int unsigned             timeout_pulses = 0;
+  longint                  trunc_due_r;
+  logic                    trunc_exp_r;
+  int unsigned             trunc_checked = 0;
+  logic                    lat_pending_r;
+  int                      lat_age_r;
 
   function automatic logic [13*32-1:0] comp_cfg_word();
     return {
@@ -193,10 +193,11 @@ module mrm_top_checker
   endfunction
 
   task automatic push_comp_cfg();
-    mrm_ref_comp_cfg(int'(cfg.duty_min), int'(cfg.duty_max), int'(cfg.ss_step), int'(cfg.ss_timeout),
-                     int'(cfg.vref), int'(cfg.skip_en), int'(cfg.period), int'(cfg.min_on),
-                     int'(cfg.fp_entry), int'(signed'(cfg.fp_exit)), int'(cfg.fp_slope),
-                     int'(cfg.slope_en), int'(cfg.fp_max_on), int'(cfg.fp_holdoff));
+    mrm_ref_comp_cfg(int'(cfg.duty_min), int'(cfg.duty_max), int'(cfg.ss_step),
+                     int'(cfg.ss_timeout), int'(cfg.vref), int'(cfg.skip_en), int'(cfg.period),
+                     int'(cfg.min_on), int'(cfg.fp_entry), int'(signed'(cfg.fp_exit)),
+                     int'(cfg.fp_slope), int'(cfg.slope_en), int'(cfg.fp_max_on),
+                     int'(cfg.fp_holdoff));
   endtask
 
   function automatic bit closed_state(input loop_state_e state);
@@ -331,14 +332,10 @@ module mrm_top_checker
           if (mrm_ref_comp_get("ss_timeout") != 0) timeout_due_r <= c + 1;
           trunc_due_r <= c + 1;
           trunc_exp_r <= trunc_flag_now();
-          last_state     = upd.state;
+          last_state = upd.state;
           update_q.push_back(upd);
           e_q.push_back(upd);
-          if (mrm_ref_comp_get(
-                  "p"
-              ) == longint'(P_MAX) || mrm_ref_comp_get(
-                  "p"
-              ) == longint'(P_MIN))
+          if (mrm_ref_comp_get("p") == longint'(P_MAX) || mrm_ref_comp_get("p") == longint'(P_MIN))
             p_sat_hits++;
           if (upd.fast != 0 && !fast_model_r) begin
             fast_rises++;
@@ -455,7 +452,8 @@ module mrm_top_checker
           if (upd.aborted != 0) begin
             updates_checked++;
             if (upd.stop_cycle >= upd.port_cycle + 1 && upd.stop_cycle <= c - 2)
-              check(int'(duty) == 0, $sformatf("duty %0d after a rail stop, expected 0", int'(duty)));
+              check(int'(duty) == 0, $sformatf("duty %0d after a rail stop, expected 0", int'(duty)
+                    ));
             else
               check(int'(duty) == upd.duty, $sformatf(
                     "duty %0d at a rail stop, model %0d", int'(duty), upd.duty));
@@ -491,9 +489,9 @@ module mrm_top_checker
         upd = e_q.pop_front();
         if (upd.aborted == 0) check(0, "accepted sample without o_e_valid");
       end
-      lat_pending_r <= update_q.size() > 0;
-      lat_age_r     <= (update_q.size() > 0) ? int'(c + 1 - update_q[0].port_cycle) : 0;
-      head_closed_r <= (update_q.size() > 0) ? update_q[0].closed != 0 : 1'b0;
+      lat_pending_r   <= update_q.size() > 0;
+      lat_age_r       <= (update_q.size() > 0) ? int'(c + 1 - update_q[0].port_cycle) : 0;
+      head_closed_r   <= (update_q.size() > 0) ? update_q[0].closed != 0 : 1'b0;
       head_duty_min_r <= (update_q.size() > 0) ? update_q[0].duty_min : 0;
       head_duty_max_r <= (update_q.size() > 0) ? update_q[0].duty_max : 0;
     end
@@ -718,8 +716,13 @@ module mrm_top_checker
   end
 
   final
-    $display("checker: %0d updates, truncation flag checked %0d (set %0d), soft-start timeouts %0d",
-             updates_checked, trunc_checked, trunc_updates, timeout_pulses);
+    $display(
+        "checker: %0d updates, truncation flag checked %0d (set %0d), soft-start timeouts %0d",
+        updates_checked,
+        trunc_checked,
+        trunc_updates,
+        timeout_pulses
+    );
 
 `ifndef SYNTHESIS
   a_duty_latency :

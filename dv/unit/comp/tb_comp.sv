@@ -123,60 +123,60 @@ module tb_comp;
     real    twin_d;
   } update_t;
 
-  update_t       duty_queue      [$];
-  update_t       e_queue         [$];
-  update_t       settle_queue    [$];
-  update_t       duty_hold;
-  longint        duty_hold_value;
-  longint        duty_hold_cycle;
-  bit            duty_hold_valid;
+  update_t         duty_queue      [$];
+  update_t         e_queue         [$];
+  update_t         settle_queue    [$];
+  update_t         duty_hold;
+  longint          duty_hold_value;
+  longint          duty_hold_cycle;
+  bit              duty_hold_valid;
 
-  longint        cycle;
-  longint        passed;
-  longint        failed;
-  int            reports;
-  longint        drop_base;
-  longint        drop_history    [4];
-  longint        last_accept;
-  longint        last_sample;
-  longint        last_itot;
-  longint        last_rail_stop;
-  longint        last_commit;
-  longint        last_cfg_change;
-  longint        shadow_hold;
-  longint        pending_clear;
-  longint        quiet_until;
-  int            state_before;
-  int            pending_state;
-  bit            outstanding;
-  bit            twin_phase;
-  real           twin_max;
-  real           twin_u_max;
-  longint        twin_umax;
-  longint        twin_frozen;
-  bit            trace;
-  longint        seen_reinit;
-  longint        seen_fast;
-  longint        seen_close;
-  longint        seen_stop;
-  longint        seen_sat;
-  longint        seen_state      [8];
-  longint        seen_handover;
-  longint        seen_release;
-  longint        seen_trunc;
-  longint        seen_rv_lost;
-  longint        accepts_seen;
-  bit            trunc_hold;
-  int            trunc_percent;
-  logic  [179:0] cfg_sent;
-  bit            rv_ok_next;
-  bit            rv_ok_due;
-  longint        timeout_due;
-  longint        seen_timeout;
-  longint        timeout_pulses;
-  bit      [2:0] request_mask;
-  longint        twin_over;
-  longint        twin_count;
+  longint          cycle;
+  longint          passed;
+  longint          failed;
+  int              reports;
+  longint          drop_base;
+  longint          drop_history    [4];
+  longint          last_accept;
+  longint          last_sample;
+  longint          last_itot;
+  longint          last_rail_stop;
+  longint          last_commit;
+  longint          last_cfg_change;
+  longint          shadow_hold;
+  longint          pending_clear;
+  longint          quiet_until;
+  int              state_before;
+  int              pending_state;
+  bit              outstanding;
+  bit              twin_phase;
+  real             twin_max;
+  real             twin_u_max;
+  longint          twin_umax;
+  longint          twin_frozen;
+  bit              trace;
+  longint          seen_reinit;
+  longint          seen_fast;
+  longint          seen_close;
+  longint          seen_stop;
+  longint          seen_sat;
+  longint          seen_state      [8];
+  longint          seen_handover;
+  longint          seen_release;
+  longint          seen_trunc;
+  longint          seen_rv_lost;
+  longint          accepts_seen;
+  bit              trunc_hold;
+  int              trunc_percent;
+  logic    [179:0] cfg_sent;
+  bit              rv_ok_next;
+  bit              rv_ok_due;
+  longint          timeout_due;
+  longint          seen_timeout;
+  longint          timeout_pulses;
+  bit      [  2:0] request_mask;
+  longint          twin_over;
+  longint          twin_count;
 
   // accept strobes of the unit, counted against the model at the end
   always @(posedge clk) begin
@@ -212,11 +212,11 @@ module tb_comp;
   endfunction
 
   task automatic idle_inputs();
-    err_valid   = 1'b0;
-    itot_valid  = 1'b0;
-    ff_valid    = 1'b0;
-    rv_valid    = 1'b0;
-    trunc_flag  = trunc_hold;
+    err_valid  = 1'b0;
+    itot_valid = 1'b0;
+    ff_valid   = 1'b0;
+    rv_valid   = 1'b0;
+    trunc_flag = trunc_hold;
     if (rv_ok_due) rv_ok = rv_ok_next;
     rv_ok_due = 1'b0;
     bank_change = 1'b0;
@@ -244,10 +244,10 @@ module tb_comp;
   endfunction
 
   task automatic send_cfg();
-    mrm_ref_comp_cfg(int'(cfg.duty_min), int'(cfg.duty_max), int'(cfg.ss_step), int'(cfg.ss_timeout),
-                     int'(cfg.vref), int'(cfg.skip_en), int'(cfg.period), int'(cfg.min_on),
-                     int'(cfg.fp_entry), int'(cfg.fp_exit), int'(cfg.fp_slope), int'(cfg.slope_en),
-                     int'(cfg.fp_max_on), int'(cfg.fp_holdoff));
+    mrm_ref_comp_cfg(int'(cfg.duty_min), int'(cfg.duty_max), int'(cfg.ss_step),
+                     int'(cfg.ss_timeout), int'(cfg.vref), int'(cfg.skip_en), int'(cfg.period),
+                     int'(cfg.min_on), int'(cfg.fp_entry), int'(cfg.fp_exit), int'(cfg.fp_slope),
+                     int'(cfg.slope_en), int'(cfg.fp_max_on), int'(cfg.fp_holdoff));
     cfg_sent = cfg_word();
   endtask
 
@@ -486,8 +486,8 @@ module tb_comp;
       update_t u = settle_queue.pop_front();
       if (trace) begin
         $display("trace %0d: state %0d->%0d e %0d u %0d/%0d i %0d/%0d fast %0d/%0d skip %0d/%0d%s",
-                 u.cycle, u.state_before, u.state_after, u.e, u.u, u_value, u.i_law, integ,
-                 u.fast, fast, u.ss_skip, ss_skip, u.disturbed ? " disturbed" : "");
+                 u.cycle, u.state_before, u.state_after, u.e, u.u, u_value, u.i_law, integ, u.fast,
+                 fast, u.ss_skip, ss_skip, u.disturbed ? " disturbed" : "");
       end
       if (!u.disturbed) begin
         check("u", longint'(u_value), u.u);
@@ -527,12 +527,11 @@ module tb_comp;
   localparam longint TWIN_FF = longint'(1) << 20;
 
   task automatic twin_reload();
-    mrm_twin_load(int'(mrm_ref_comp_get("ki")), int'(mrm_ref_comp_get("b0")),
-                  int'(mrm_ref_comp_get("b1")), int'(mrm_ref_comp_get("b2")),
-                  int'(mrm_ref_comp_get("a1")), int'(mrm_ref_comp_get("a2")));
-    mrm_twin_state(mrm_ref_comp_get("state_i"), mrm_ref_comp_get("state_p1"),
-                   mrm_ref_comp_get("state_p2"), mrm_ref_comp_get("state_e1"),
-                   mrm_ref_comp_get("state_e2"));
+    mrm_twin_load(int'(mrm_ref_comp_get("ki")), int'(mrm_ref_comp_get("b0")), int'(mrm_ref_comp_get(
+                  "b1")), int'(mrm_ref_comp_get("b2")), int'(mrm_ref_comp_get("a1")),
+                  int'(mrm_ref_comp_get("a2")));
+    mrm_twin_state(mrm_ref_comp_get("state_i"), mrm_ref_comp_get("state_p1"), mrm_ref_comp_get(
+                   "state_p2"), mrm_ref_comp_get("state_e1"), mrm_ref_comp_get("state_e2"));
   endtask
 
   task automatic twin_update(ref update_t u);
@@ -542,9 +541,19 @@ module tb_comp;
     u.twin   = 1'b1;
     u.twin_u = twin_u;
     u.twin_d = mrm_twin_duty(twin_u, int'(TWIN_FF));
-    if (mrm_ref_comp_get("high") != 0 || mrm_ref_comp_get("low") != 0 ||
-        mrm_ref_comp_get("fast") != 0 || mrm_ref_comp_get("trunc") != 0 ||
-        mrm_ref_comp_get("p") == 64'sd2147483647 || mrm_ref_comp_get("p") == -64'sd2147483648)
+    if (mrm_ref_comp_get(
+            "high"
+        ) != 0 || mrm_ref_comp_get(
+            "low"
+        ) != 0 || mrm_ref_comp_get(
+            "fast"
+        ) != 0 || mrm_ref_comp_get(
+            "trunc"
+        ) != 0 || mrm_ref_comp_get(
+            "p"
+        ) == 64'sd2147483647 || mrm_ref_comp_get(
+            "p"
+        ) == -64'sd2147483648)
       twin_frozen++;
     if (u.u > twin_umax) twin_umax = u.u;
     if (-u.u > twin_umax) twin_umax = -u.u;
@@ -621,7 +630,7 @@ module tb_comp;
         err_raw = chance(50) ? -10'sd512 : 10'sd511;
       end
       if (chance(5)) err_raw = verr_t'(range(-512, 511));
-      err_filt  = chance(50) ? verrf_t'(signed'(err_raw) * 64) : verrf_t'(range(-5000, 5000));
+      err_filt = chance(50) ? verrf_t'(signed'(err_raw) * 64) : verrf_t'(range(-5000, 5000));
       if (chance(3)) err_filt = verrf_t'(range(-32768, 32767));
       if (model_state == LOOP_CLOSED && cycle - last_itot > 4 && chance(15)) boundary_sample();
       next_sample = cycle + sample_gap(allow_close);
@@ -738,7 +747,7 @@ module tb_comp;
   // Soft start held in WAIT by phases that are not ready, with SS_TIMEOUT 1
   task automatic timeout_episode();
     longint timeouts_start = seen_timeout;
-    longint pulses_start   = timeout_pulses;
+    longint pulses_start = timeout_pulses;
     int     samples = 0;
 
     for (int n = 0; n < 30; n++) begin
@@ -776,8 +785,8 @@ module tb_comp;
   // closed-ramp update and still times out with SS_TIMEOUT 1
   task automatic timeout_close_episode();
     longint timeouts_start = seen_timeout;
-    longint pulses_start   = timeout_pulses;
-    int     saved_trunc    = trunc_percent;
+    longint pulses_start = timeout_pulses;
+    int     saved_trunc = trunc_percent;
 
     for (int n = 0; n < 40; n++) begin
       step();
@@ -807,7 +816,9 @@ module tb_comp;
     end
 
     // hand-over at tgt 64, holds at lag 1536 above B = 1504, then the close
-    while (mrm_ref_comp_get("state") != LOOP_CLOSED || cycle - last_accept <= SETTLE) begin
+    while (mrm_ref_comp_get(
+        "state"
+    ) != LOOP_CLOSED || cycle - last_accept <= SETTLE) begin
       step();
       check_outputs();
       idle_inputs();
@@ -910,8 +921,9 @@ module tb_comp;
 
     $display("twin: %0d closed updates, max |u| %0d, %0d saturated or frozen", twin_count,
              twin_umax, twin_frozen);
-    $display("twin: largest |u - u_twin| %0.3f LSB of Q2.22, largest |D - D_twin| %0.3f LSB of Q0.16, %0d above %0d LSB",
-             twin_u_max, twin_max, twin_over, TWIN_TOL);
+    $display(
+        "twin: largest |u - u_twin| %0.3f LSB of Q2.22, largest |D - D_twin| %0.3f LSB of Q0.16, %0d above %0d LSB",
+        twin_u_max, twin_max, twin_over, TWIN_TOL);
     check_true("u stays unsaturated over the twin run", twin_umax < (1 << 22));
     check("updates saturated or frozen in the twin run", twin_frozen, 0);
     check_true("u and duty within 2 LSB of the twin over the run",
@@ -950,44 +962,44 @@ module tb_comp;
     bank             = '0;
     coef_commit_bank = '0;
     idle_inputs();
-    cycle          = 0;
-    passed         = 0;
-    failed         = 0;
-    reports        = 0;
-    drop_base      = 0;
-    drop_history   = '{0, 0, 0, 0};
-    last_accept    = -1000;
-    last_itot      = -1000;
-    last_rail_stop = -1000;
-    last_commit    = -1000;
-    shadow_hold    = 0;
-    pending_clear  = 0;
-    last_sample    = -1000;
-    twin_umax      = 0;
-    seen_reinit    = 0;
-    seen_fast      = 0;
-    seen_close     = 0;
-    seen_stop      = 0;
-    seen_sat       = 0;
-    seen_state     = '{0, 0, 0, 0, 0, 0, 0, 0};
-    seen_handover  = 0;
-    seen_release   = 0;
-    seen_trunc     = 0;
-    seen_rv_lost   = 0;
-    seen_timeout   = 0;
-    timeout_pulses = 0;
-    timeout_due    = -1;
+    cycle           = 0;
+    passed          = 0;
+    failed          = 0;
+    reports         = 0;
+    drop_base       = 0;
+    drop_history    = '{0, 0, 0, 0};
+    last_accept     = -1000;
+    last_itot       = -1000;
+    last_rail_stop  = -1000;
+    last_commit     = -1000;
+    shadow_hold     = 0;
+    pending_clear   = 0;
+    last_sample     = -1000;
+    twin_umax       = 0;
+    seen_reinit     = 0;
+    seen_fast       = 0;
+    seen_close      = 0;
+    seen_stop       = 0;
+    seen_sat        = 0;
+    seen_state      = '{0, 0, 0, 0, 0, 0, 0, 0};
+    seen_handover   = 0;
+    seen_release    = 0;
+    seen_trunc      = 0;
+    seen_rv_lost    = 0;
+    seen_timeout    = 0;
+    timeout_pulses  = 0;
+    timeout_due     = -1;
     duty_hold_valid = 1'b0;
-    outstanding    = 1'b0;
-    twin_phase     = 1'b0;
-    twin_max       = 0.0;
-    twin_u_max     = 0.0;
-    twin_frozen    = 0;
-    twin_over      = 0;
-    twin_count     = 0;
-    next_sample    = 40;
+    outstanding     = 1'b0;
+    twin_phase      = 1'b0;
+    twin_max        = 0.0;
+    twin_u_max      = 0.0;
+    twin_frozen     = 0;
+    twin_over       = 0;
+    twin_count      = 0;
+    next_sample     = 40;
 
-    trace          = $test$plusargs("trace");
+    trace           = $test$plusargs("trace");
     if (!$value$plusargs("requests=%d", request_mask)) request_mask = 3'b111;
     design_banks();
     mrm_ref_comp_reset();
@@ -1012,17 +1024,17 @@ module tb_comp;
     duty_queue.delete();
     e_queue.delete();
     settle_queue.delete();
-    drop_base    = 0;
-    drop_history = '{0, 0, 0, 0};
-    outstanding  = 1'b0;
+    drop_base       = 0;
+    drop_history    = '{0, 0, 0, 0};
+    outstanding     = 1'b0;
     duty_hold_valid = 1'b0;
-    timeout_due  = -1;
-    ff_stale     = 1'b1;
-    rv_ok        = 1'b0;
-    rv_ok_due    = 1'b0;
-    trunc_hold   = 1'b0;
-    rail_run     = 1'b0;
-    bank         = '0;
+    timeout_due     = -1;
+    ff_stale        = 1'b1;
+    rv_ok           = 1'b0;
+    rv_ok_due       = 1'b0;
+    trunc_hold      = 1'b0;
+    rail_run        = 1'b0;
+    bank            = '0;
     @(posedge clk);
     @(negedge clk);
     cycle++;
@@ -1048,8 +1060,9 @@ module tb_comp;
              mrm_ref_comp_get("drops"));
     $display("re-initializations %0d, fast entries %0d, u saturated %0d", seen_reinit, seen_fast,
              seen_sat);
-    $display("hand-overs %0d, loop closings %0d, release presets %0d, closed updates with T %0d, RV losses %0d",
-             seen_handover, seen_close, seen_release, seen_trunc, seen_rv_lost);
+    $display(
+        "hand-overs %0d, loop closings %0d, release presets %0d, closed updates with T %0d, RV losses %0d",
+        seen_handover, seen_close, seen_release, seen_trunc, seen_rv_lost);
     $display("rail stops during an update %0d, soft-start timeouts %0d (%0d pulses)", seen_stop,
              seen_timeout, timeout_pulses);
     $display("%0d passed, %0d failed", passed, failed);
