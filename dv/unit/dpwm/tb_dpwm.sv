@@ -798,7 +798,7 @@ module tb_dpwm;
     q_duty        = duty;
     q_fast        = fast;
     q_ss_skip     = ss_skip;
-    q_skip_mode   = cfg.skip_en || (loop_state == LOOP_SS);
+    q_skip_mode   = cfg.skip_en || (loop_state != LOOP_CLOSED);
     q_switching   = switching;
     q_slot        = slot;
     q_n_switching = n_switching;

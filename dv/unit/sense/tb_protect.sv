@@ -674,13 +674,15 @@ module tb_protect;
   endtask
 
   // Runs longer than 255 samples saturate their counts and still latch as
-  // soon as the rail is enabled
+  // soon as the rail is enabled. A sample in OFF restarts the OV run, so the
+  // OV run is built with the loop CLOSED, as the UV run is.
   task automatic test_long_runs();
     clear_all();
     set_rail_en(1'b0);
     vin_sample(30400);
     tick();
     cfg.ov_count = 8'd255;
+    loop_state   = LOOP_CLOSED;
     repeat (300) begin
       error_sample(201);
       tick();
@@ -690,6 +692,7 @@ module tb_protect;
     tick();
     check(rail_cause[R_OV] && rail_trip, "OV run of 300 samples did not latch at the rail start");
     set_rail_en(1'b0);
+    loop_state = LOOP_OFF;
     error_sample(0);
     tick();
     clear_all();
