@@ -24,6 +24,12 @@ module mrm_protect
     input  loop_state_e            i_loop_state,
     input  logic         [NPH-1:0] i_period_start,
     input  logic         [NPH-1:0] i_truncated,
+    input  logic         [NPH-1:0] i_switching,
+    input  logic         [NPH-1:0] i_phase_on,
+    // Compensator
+    input  logic                   i_accept,
+    output logic                   o_trunc_flag,
+    input  logic                   i_ss_timeout,
     input  logic         [NPH-1:0] i_evt_wake_timeout,
     input  logic         [NPH-1:0] i_evt_ready_stuck,
     input  logic         [NPH-1:0] i_evt_ready_lost,
@@ -45,6 +51,9 @@ module mrm_protect
 
   localparam int COUNT_W = 8;
   localparam int VINUV_W = VINF_W + 1;
+  localparam int OV_W = VERR_W + 2;
+  localparam int OV_MARGIN = 20;
+  localparam int OV_CEILING = 510;
 
   typedef logic [COUNT_W-1:0] count_t;
 
@@ -114,6 +123,49 @@ module mrm_protect
   end
 
   // ---------------------------------------------------------------------------
+  // Truncation flag of each accepted sample
+  // ---------------------------------------------------------------------------
+  logic [NPH-1:0] trunc_run_r;
+  logic [NPH-1:0] trunc_run_nxt;
+  logic [NPH-1:0] limited;
+  logic           trunc_flag_r;
+
+  // A run ends at a period start after a period without truncation, the
+  // same condition that restarts the count
+  always_comb begin
+    for (int p = 0; p < NPH; p++) begin
+      trunc_run_nxt[p] = trunc_run_r[p];
+      if (i_period_start[p] && !trunc_seen_r[p]) begin
+        trunc_run_nxt[p] = 1'b0;
+      end
+      if (i_truncated[p]) begin
+        trunc_run_nxt[p] = 1'b1;
+      end
+      if (!i_switching[p]) begin
+        trunc_run_nxt[p] = 1'b0;
+      end
+    end
+  end
+
+  // Only phases ON at full weight decide the flag, so that one phase held by
+  // its own limit does not freeze a loop that the others still serve
+  assign limited = trunc_run_r | i_truncated;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trunc_run_r  <= '0;
+      trunc_flag_r <= 1'b0;
+    end else begin
+      trunc_run_r <= trunc_run_nxt;
+      if (i_accept) begin
+        trunc_flag_r <= (i_phase_on != '0) && ((i_phase_on & ~limited) == '0);
+      end
+    end
+  end
+
+  assign o_trunc_flag = trunc_flag_r;
+
+  // ---------------------------------------------------------------------------
   // Phase causes
   // ---------------------------------------------------------------------------
   phase_cause_t [NPH-1:0] phase_cause_r;
@@ -156,18 +208,58 @@ module mrm_protect
   logic   err_above;
   logic   err_below;
 
+  // Soft start may hold a pre-biased output, so its OV threshold starts from
+  // the first sample seen after the loop leaves OFF
+  typedef logic signed [OV_W-1:0] ov_t;
+
+  logic prebias_seen_r;
+  ov_t  ov_soft_r;
+  ov_t  ov_base;
+  ov_t  ov_lift;
+  ov_t  ov_soft_new;
+  logic err_over;
+
+  assign ov_base = ov_t'(i_cfg.ov_th);
+  assign ov_lift = ov_t'(i_err_raw) + ov_t'(OV_MARGIN);
+  assign ov_soft_new = (ov_lift > ov_base) ?
+      ((ov_lift > ov_t'(OV_CEILING)) ? ov_t'(OV_CEILING) : ov_lift) :
+      ((ov_base > ov_t'(OV_CEILING)) ? ov_t'(OV_CEILING) : ov_base);
+
+  // The first sample lies 20 below its own threshold unless that threshold is
+  // held at the ceiling, so it needs no compare against the new value.
+  always_comb begin
+    err_over = ov_t'(i_err_raw) > ov_base;
+    if (i_loop_state != LOOP_CLOSED) begin
+      err_over = prebias_seen_r ? (ov_t'(i_err_raw) > ov_soft_r) :
+          (ov_t'(i_err_raw) > ov_t'(OV_CEILING));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prebias_seen_r <= 1'b0;
+      ov_soft_r      <= '0;
+    end else if (i_loop_state == LOOP_OFF) begin
+      prebias_seen_r <= 1'b0;
+    end else if (i_err_valid && !prebias_seen_r) begin
+      prebias_seen_r <= 1'b1;
+      ov_soft_r      <= ov_soft_new;
+    end
+  end
+
   assign err_above = $signed(i_err_raw) > $signed(i_cfg.ov_th);
   assign err_below = $signed(i_err_raw) < $signed(i_cfg.uv_th);
   assign ov_need   = (i_cfg.ov_count == '0) ? count_t'(1) : i_cfg.ov_count;
   assign uv_need   = (i_cfg.uv_count == '0) ? count_t'(1) : i_cfg.uv_count;
 
-  // Undervoltage runs count only while the loop is closed
+  // Undervoltage runs count only while the loop is closed, and overvoltage
+  // runs outside OFF
   always_comb begin
     ov_count_nxt = ov_count_r;
     uv_count_nxt = uv_count_r;
 
     if (i_err_valid) begin
-      if (!err_above) begin
+      if (!err_over || (i_loop_state == LOOP_OFF)) begin
         ov_count_nxt = '0;
       end else if (ov_count_r != '1) begin
         ov_count_nxt = ov_count_r + 1'b1;
@@ -229,11 +321,12 @@ module mrm_protect
   logic        rail_trip_r;
 
   always_comb begin
-    rail_cond.ov       = ov_count_nxt >= ov_need;
-    rail_cond.uv       = uv_count_nxt >= uv_need;
-    rail_cond.vin_uv   = vin_uv_r;
-    rail_cond.no_phase = o_usable == '0;
-    rail_set           = i_cfg.rail_en ? rail_cond : '0;
+    rail_cond.ov         = ov_count_nxt >= ov_need;
+    rail_cond.uv         = uv_count_nxt >= uv_need;
+    rail_cond.vin_uv     = vin_uv_r;
+    rail_cond.no_phase   = o_usable == '0;
+    rail_cond.ss_timeout = i_ss_timeout;
+    rail_set             = i_cfg.rail_en ? rail_cond : '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -267,6 +360,21 @@ module mrm_protect
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  a_trunc_flag_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_accept |=> $stable(o_trunc_flag));
+  a_trunc_flag_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_accept && (i_phase_on != '0) && ((i_phase_on & ~i_truncated) == '0) |=> o_trunc_flag);
+  a_ov_quiet_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_err_valid && (i_loop_state == LOOP_OFF) |=> (ov_count_r == '0));
+  a_ov_soft_ceiling :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      prebias_seen_r |-> (ov_soft_r <= ov_t'(OV_CEILING)) && (ov_soft_r >= ov_t'(-(1 <<< (VERR_W - 1)))));
+  a_trunc_flag_needs_on :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_accept && (i_phase_on == '0) |=> !o_trunc_flag);
+
   a_drive_needs_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_drive_ok != '0) |-> o_rail_run);
 
@@ -299,6 +407,9 @@ module mrm_protect
     ) >= $past(
         i_cfg.oc_limit[p]
     ))));
+
+    a_trunc_run_switching :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_switching[p] |=> !trunc_run_r[p]);
 
     a_oc_count_zero :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -143,6 +143,7 @@ module mrm_top
   loop_state_e                    loop_state;
   logic                           fast;
   logic                           ss_skip;
+  logic                           ss_timeout;
   logic                           e_valid;
   err_t                           e_value;
   droop_t                         droop;
@@ -157,6 +158,11 @@ module mrm_top
   logic                           ff_stale;
   logic                           share_valid;
   share_t                         share;
+  logic                           rv_valid;
+  rv_t                            rv;
+  logic                           rv_ok;
+  logic                           comp_accept;
+  logic                           trunc_flag;
 
   // Phase manager
   logic [NPH-1:0]                 switching;
@@ -175,6 +181,7 @@ module mrm_top
   logic [NPH-1:0]                 evt_ready_stuck;
   logic [NPH-1:0]                 evt_ready_lost;
   logic [NPH-1:0][2:0]            phase_state;
+  logic [NPH-1:0]                 phase_on;
   logic [NPH-1:0]                 ramp;
   logic [NPH-1:0][WEIGHT_W-1:0]   weight;
   logic [NPH-1:0][WAKE_LAT_W-1:0] wake_lat;
@@ -368,8 +375,13 @@ module mrm_top
       .i_ff_valid        (ff_valid),
       .i_ff              (ff),
       .i_ff_stale        (ff_stale),
+      .i_rv_valid        (rv_valid),
+      .i_rv              (rv),
+      .i_rv_ok           (rv_ok),
       .i_rail_run        (rail_run),
       .i_phases_ready    (phases_ready),
+      .i_trunc_flag      (trunc_flag),
+      .o_accept          (comp_accept),
       .i_bank            (bank),
       .i_bank_change     (bank_change),
       .i_coef_commit     (coef_commit),
@@ -380,6 +392,7 @@ module mrm_top
       .o_loop_state      (loop_state),
       .o_fast            (fast),
       .o_ss_skip         (ss_skip),
+      .o_ss_timeout      (ss_timeout),
       .o_e_valid         (e_valid),
       .o_e               (e_value),
       .o_droop           (droop),
@@ -406,7 +419,10 @@ module mrm_top
       .o_ff         (ff),
       .o_ff_stale   (ff_stale),
       .o_share_valid(share_valid),
-      .o_share      (share)
+      .o_share      (share),
+      .o_rv_valid   (rv_valid),
+      .o_rv         (rv),
+      .o_rv_ok      (rv_ok)
   );
 
   // ---------------------------------------------------------------------------
@@ -485,6 +501,13 @@ module mrm_top
   // ---------------------------------------------------------------------------
   // Protection
   // ---------------------------------------------------------------------------
+  // Phases ON at full weight
+  always_comb begin
+    for (int p = 0; p < NPH; p++) begin
+      phase_on[p] = phase_state[p] == 3'(PH_ON);
+    end
+  end
+
   mrm_protect u_protect (
       .i_clk             (i_clk),
       .i_rst_n           (rst_n),
@@ -501,6 +524,11 @@ module mrm_top
       .i_loop_state      (loop_state),
       .i_period_start    (period_start),
       .i_truncated       (truncated),
+      .i_switching       (switching),
+      .i_phase_on        (phase_on),
+      .i_accept          (comp_accept),
+      .o_trunc_flag      (trunc_flag),
+      .i_ss_timeout      (ss_timeout),
       .i_evt_wake_timeout(evt_wake_timeout),
       .i_evt_ready_stuck (evt_ready_stuck),
       .i_evt_ready_lost  (evt_ready_lost),

@@ -227,14 +227,18 @@ static int64_t get(const ref_comp_t *c, const char *name)
   return ref_comp_get(c, name, NULL);
 }
 
-static void comp_start(ref_comp_t *c, int64_t duty_max)
+#define RV_9600 2863312
+#define FF_16TH 1048576
+
+static void comp_start(ref_comp_t *c, int64_t duty_max, int64_t step)
 {
   ref_comp_cfg_t cfg;
 
   ref_comp_reset(c);
   memset(&cfg, 0, sizeof(cfg));
   cfg.duty_max   = duty_max;
-  cfg.ss_step    = 16384;
+  cfg.ss_step    = step;
+  cfg.vref       = 9600;
   cfg.fp_entry   = 0xFFFF;
   cfg.fp_slope   = 0xFFFF;
   cfg.fp_max_on  = 64;
@@ -242,76 +246,747 @@ static void comp_start(ref_comp_t *c, int64_t duty_max)
   ref_comp_cfg(c, &cfg);
 }
 
-static void test_comp_soft_start(void)
+// Rail up, FF of 1/16 and the reciprocal of 0.75 V
+static void comp_ready(ref_comp_t *c, int64_t cycle)
 {
-  ref_comp_t c;
-  ref_coef_t k = {4096, 8192, 0, 0, 0, 0, 8192};
-
-  comp_start(&c, 4096);
-  check("off update", ref_comp_sample(&c, 0, 0, 0, 1), 1);
-  check("off duty", get(&c, "duty"), 0);
-  ref_comp_rail(&c, 0, 1);
-  check("wait after rail", get(&c, "state"), REF_LOOP_WAIT);
-  ref_comp_sample(&c, 24, -10, -640, 1);
-  check("wait without ff", get(&c, "state"), REF_LOOP_WAIT);
-  check("wait e", get(&c, "e"), 640);
-  ref_comp_ff(&c, 25, 1, 1048576, 0);
-
-  check("ramp 1 accepted", ref_comp_sample(&c, 48, -10, -640, 1), 1);
-  check("ramp 1 duty", get(&c, "duty"), 1024);
-  check("ramp 1 skip", get(&c, "ss_skip"), 0);
-  check("ramp 1 state", get(&c, "state"), REF_LOOP_SS);
-  check("close sample dropped", ref_comp_sample(&c, 71, 0, 0, 1), 0);
-  check("drop count", get(&c, "drops"), 1);
-  ref_comp_sample(&c, 72, 0, 0, 1);
-  check("ramp 2 duty", get(&c, "duty"), 2048);
-  check("ramp 2 skip", get(&c, "ss_skip"), 1);
-  ref_comp_sample(&c, 96, 3, 192, 1);
-  check("ramp 3 duty", get(&c, "duty"), 3072);
-  ref_comp_sample(&c, 120, -1, -64, 1);
-  check("ramp 4 duty", get(&c, "duty"), 4096);
-  check("closed", get(&c, "state"), REF_LOOP_CLOSED);
-  check("updates", get(&c, "updates"), 6);
-
-  // commit to the active bank waits for the next update, then re-initializes
-  ref_comp_commit(&c, 121, 0, &k);
-  check("commit pending", get(&c, "pending"), 1);
-  ref_comp_sample(&c, 144, -2, -128, 1);
-  check("old bank u", get(&c, "u"), 0);
-  check("old bank duty", get(&c, "duty"), 4096);
-  check("reinit", get(&c, "reinit"), 1);
-  check("reinit I", get(&c, "i_after"), -256);
-  ref_comp_sample(&c, 168, -2, -128, 1);
-  check("steady P", get(&c, "p"), 256);
-  check("steady I", get(&c, "i"), -128);
-  check("steady u", get(&c, "u"), 128);
-  check("steady duty", get(&c, "duty"), 4096);
-
-  // clamp high freezes a positive increment
-  ref_comp_sample(&c, 192, -20, -1280, 1);
-  check("clamp u", get(&c, "u"), 3712);
-  check("clamp duty", get(&c, "duty"), 4096);
-  ref_comp_sample(&c, 216, -20, -1280, 1);
-  check("frozen I", get(&c, "i"), 1152);
-
-  // rail stop empties the loop in the next cycle
-  ref_comp_rail(&c, 217, 0);
-  check("off state", get(&c, "state"), REF_LOOP_OFF);
-  ref_comp_sample(&c, 240, -20, -1280, 1);
-  check("off duty again", get(&c, "duty"), 0);
-  check("off I", get(&c, "i"), 0);
+  ref_comp_rail(c, cycle, 1);
+  ref_comp_ff(c, cycle, 1, FF_16TH, 0);
+  ref_comp_rv(c, cycle, 1, RV_9600, 1);
 }
 
-static void test_comp_fast_droop_bank(void)
+// Loop placed in a state directly, for the cases that start mid-run
+static void comp_force(ref_comp_t *c, int state, int64_t integ)
+{
+  c->state = state;
+  c->integ = integ;
+  c->ff    = FF_16TH;
+  c->rv    = RV_9600;
+  c->rv_ok = 1;
+}
+
+// =============================================================================
+// Compensator: soft start
+// =============================================================================
+static void test_comp_open_ramp(void)
+{
+  ref_comp_t c;
+  int64_t    t = 0;
+
+  comp_start(&c, 0x4000, 16384);
+  check("off update", ref_comp_sample(&c, t, 0, 0, 1, 0), 1);
+  check("off duty", get(&c, "duty"), 0);
+  ref_comp_rail(&c, t + 1, 1);
+  check("wait after rail", get(&c, "state"), REF_LOOP_WAIT);
+  ref_comp_sample(&c, t += 24, -10, -640, 1, 0);
+  check("wait without ff", get(&c, "state"), REF_LOOP_WAIT);
+  check("wait e", get(&c, "e"), 640);
+  ref_comp_ff(&c, t + 1, 1, FF_16TH, 0);
+  ref_comp_sample(&c, t += 24, -10, -640, 1, 0);
+  check("wait without rv", get(&c, "state"), REF_LOOP_WAIT);
+  check("wait duty", get(&c, "duty"), 0);
+  ref_comp_rv(&c, t + 1, 1, RV_9600, 1);
+  ref_comp_sample(&c, t += 24, -10, -640, 0, 0);
+  check("wait without phases", get(&c, "state"), REF_LOOP_WAIT);
+
+  // below the window: ramp only, (2^20 * 16384 + 2^23) >> 24 = 1024
+  check("ramp 1 accepted", ref_comp_sample(&c, t += 24, -512, -32768, 1, 0), 1);
+  check("ramp 1 duty", get(&c, "duty"), 1024);
+  check("ramp 1 skip", get(&c, "ss_skip"), 0);
+  check("ramp 1 state", get(&c, "state"), REF_LOOP_SS_OPEN);
+  check("ramp 1 u", get(&c, "u"), 0);
+  check("close sample dropped", ref_comp_sample(&c, t + 23, 0, 0, 1, 0), 0);
+  check("drop count", get(&c, "drops"), 1);
+
+  // above the window: every pulse skipped
+  ref_comp_sample(&c, t += 24, 511, 32704, 1, 0);
+  check("ramp 2 duty", get(&c, "duty"), 2048);
+  check("ramp 2 skip", get(&c, "ss_skip"), 1);
+  check("ramp 2 state", get(&c, "state"), REF_LOOP_SS_OPEN);
+
+  // in the window: um = rnd(-640 * 2863312, 16) = -27962 and uc = (49152 << 6) - 2^22
+  // = -1048576, so I = -27962 << 12
+  ref_comp_sample(&c, t += 24, -10, -640, 1, 0);
+  check("hand-over", get(&c, "handover"), 1);
+  check("hand-over duty", get(&c, "duty"), 3072);
+  check("hand-over skip", get(&c, "ss_skip"), 0);
+  check("hand-over u shown", get(&c, "u"), 0);
+  check("hand-over I shown", get(&c, "i"), 0);
+  check("hand-over um", get(&c, "um"), -27962);
+  check("preset I", get(&c, "state_i"), -27962 * 4096);
+  check("preset P", get(&c, "state_p1") | get(&c, "state_p2"), 0);
+  check("preset e", get(&c, "state_e1") | get(&c, "state_e2"), 0);
+  check("preset target", get(&c, "tgt"), 640);
+  // (10 * 9600 * 16384 + 2^15) >> 16
+  check("tstep", get(&c, "tstep"), 24000);
+  check("closed ramp", get(&c, "state"), REF_LOOP_SS_CLOSED);
+  check("updates", get(&c, "updates"), 7);
+
+  // droop takes part in the target: -((-10 << 6) + 12800)
+  comp_start(&c, 0x4000, 16384);
+  ref_comp_itot(&c, 0, 6400, 1024, 1);
+  comp_ready(&c, 0);
+  ref_comp_sample(&c, 24, -10, -640, 1, 0);
+  check("droop target", get(&c, "tgt"), -12160);
+  check("droop e of the hand-over", get(&c, "e"), -12160);
+}
+
+static void test_comp_full_ramp(void)
+{
+  ref_comp_t c;
+  int64_t    t = 0;
+  int        n;
+
+  // r reaches 1.0 below the window: uc = 0 beats um = rnd(-32768 * 2863312, 16)
+  comp_start(&c, 0xFFFF, 16384);
+  comp_ready(&c, t);
+  for (n = 1; n <= 3; n++) {
+    ref_comp_sample(&c, t += 24, -512, -32768, 1, 0);
+    check("low ramp duty", get(&c, "duty"), 1024 * n);
+    check("low ramp state", get(&c, "state"), REF_LOOP_SS_OPEN);
+  }
+  ref_comp_sample(&c, t += 24, -512, -32768, 1, 0);
+  check("full ramp duty", get(&c, "duty"), 4096);
+  check("full ramp um", get(&c, "um"), -1431656);
+  check("full ramp hand-over", get(&c, "state"), REF_LOOP_SS_CLOSED);
+  check("full ramp I", get(&c, "state_i"), 0);
+  check("full ramp target", get(&c, "tgt"), 32768);
+
+  // held above the window: the ramp stops at 1.0 and the loop stays open
+  comp_start(&c, 0xFFFF, 16384);
+  comp_ready(&c, t);
+  for (n = 1; n <= 5; n++) ref_comp_sample(&c, t += 24, 511, 32704, 1, 0);
+  check("held ramp", get(&c, "ramp"), 65536);
+  check("held duty", get(&c, "duty"), 4096);
+  check("held skip", get(&c, "ss_skip"), 1);
+  check("held state", get(&c, "state"), REF_LOOP_SS_OPEN);
+
+  // without a valid RV an in-window sample at or above zero does not hand over
+  ref_comp_rv(&c, t, 0, 0, 0);
+  ref_comp_sample(&c, t += 24, 5, 320, 1, 0);
+  check("no rv, no hand-over", get(&c, "state"), REF_LOOP_SS_OPEN);
+  ref_comp_sample(&c, t += 24, -5, -320, 1, 0);
+  check("no rv, full ramp below zero", get(&c, "handover"), 1);
+
+  // SS_STEP of zero acts as one: (10 * 20000 * 1 + 2^15) >> 16 = 3
+  comp_start(&c, 0xFFFF, 0);
+  c.cfg.vref = 20000;
+  comp_ready(&c, t);
+  ref_comp_sample(&c, t += 24, -512, -32768, 1, 0);
+  check("zero step ramp", get(&c, "ramp"), 1);
+  ref_comp_sample(&c, t += 24, -10, -640, 1, 0);
+  check("zero step tstep", get(&c, "tstep"), 3);
+}
+
+static void test_comp_positive_handover(void)
+{
+  ref_comp_t c;
+  int64_t    t = 0;
+
+  // Vout above Vref: up = uc = (64 << 6) - 2^22, target above the setpoint
+  comp_start(&c, 0xFFFF, 64);
+  comp_ready(&c, t);
+  ref_comp_sample(&c, t += 24, 100, 6400, 1, 0);
+  check("high hand-over", get(&c, "handover"), 1);
+  check("high hand-over duty", get(&c, "duty"), 4);
+  check("high hand-over skip", get(&c, "ss_skip"), 1);
+  check("high preset I", get(&c, "state_i"), (int64_t)-4190208 * 4096);
+  check("high target", get(&c, "tgt"), -6400);
+  check("high tstep", get(&c, "tstep"), 94);
+
+  // lag = -(ed - tgt) = 0, so the target moves by 94
+  ref_comp_sample(&c, t += 24, 100, 6400, 1, 0);
+  check("high target moves", get(&c, "tgt"), -6306);
+  check("high e", get(&c, "e"), -94);
+  check("closed ramp skip", get(&c, "ss_skip"), 0);
+
+  // lag = -6306 + 8000 = 1694 > 1504 holds it
+  ref_comp_sample(&c, t += 24, 125, 8000, 1, 0);
+  check("high target holds", get(&c, "tgt"), -6306);
+  check("high e held", get(&c, "e"), -1694);
+
+  // an output falling faster than the ramp: lag = -1306
+  ref_comp_sample(&c, t += 24, 78, 5000, 1, 0);
+  check("high target follows", get(&c, "tgt"), -6212);
+  check("high e follows", get(&c, "e"), 1212);
+
+  // the band is 16 x tstep above 1024: (10 * 9600 * 1024 + 2^15) >> 16 = 1500
+  comp_start(&c, 0xFFFF, 1024);
+  comp_ready(&c, t);
+  ref_comp_sample(&c, t += 24, 100, 6400, 1, 0);
+  check("wide tstep", get(&c, "tstep"), 1500);
+  ref_comp_sample(&c, t += 24, 475, 30400, 1, 0);
+  check("wide band moves at lag 24000", get(&c, "tgt"), -4900);
+  ref_comp_sample(&c, t += 24, 470, 30001, 1, 0);
+  check("wide band holds at lag 25101", get(&c, "tgt"), -4900);
+}
+
+static void test_comp_closed_ramp(void)
+{
+  ref_comp_t c;
+  ref_coef_t k = {4096, 4096, 0, 0, 0, 0, 4096};
+  int64_t    t = 0;
+  int64_t    hold[4] = {358, 264, 170, 76};
+  int        n;
+
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, t, 0, &k);
+  comp_ready(&c, t);
+
+  // (2^20 * 64 + 2^23) >> 24 = 4, (10 * 9600 * 64 + 2^15) >> 16 = 94
+  ref_comp_sample(&c, t += 24, -10, -640, 1, 0);
+  check("ramp hand-over", get(&c, "handover"), 1);
+  check("ramp hand-over duty", get(&c, "duty"), 4);
+  check("ramp tstep", get(&c, "tstep"), 94);
+  check("ramp preset I", get(&c, "state_i"), -114532352);
+
+  // lag = 600 - 640: target 546, e 54, P = rnd(4096 * 54, 4) = 13824,
+  // I = -114532352 + 4096 * 54, u = rnd(I + (P << 4), 12),
+  // D = (2^20 * (2^22 - 27854) + 2^29) >> 30
+  ref_comp_sample(&c, t += 24, -9, -600, 1, 0);
+  check("step 1 target", get(&c, "tgt"), 546);
+  check("step 1 e", get(&c, "e"), 54);
+  check("step 1 ed", get(&c, "ed"), 600);
+  check("step 1 P", get(&c, "p"), 13824);
+  check("step 1 I", get(&c, "i"), -27908);
+  check("step 1 u", get(&c, "u"), -27854);
+  check("step 1 duty", get(&c, "duty"), 4069);
+  check("step 1 state", get(&c, "state"), REF_LOOP_SS_CLOSED);
+
+  // T holds the target and freezes the positive increment
+  ref_comp_sample(&c, t += 24, -9, -600, 1, 1);
+  check("trunc target", get(&c, "tgt"), 546);
+  check("trunc I", get(&c, "i"), -27908);
+  check("trunc u", get(&c, "u"), -27854);
+
+  // lag = 2100 - 546 = 1554 above B = max(16 * 94, 1024) = 1504 holds it;
+  // I += 4096 * 1554, u = -26354 + 1554
+  ref_comp_sample(&c, t += 24, -33, -2100, 1, 0);
+  check("lag target", get(&c, "tgt"), 546);
+  check("lag e", get(&c, "e"), 1554);
+  check("lag I", get(&c, "i"), -26354);
+  check("lag u", get(&c, "u"), -24800);
+  check("lag duty", get(&c, "duty"), 4072);
+
+  // lag = -86 moves the target to 452
+  ref_comp_sample(&c, t += 24, -7, -460, 1, 0);
+  check("move target", get(&c, "tgt"), 452);
+  check("move e", get(&c, "e"), 8);
+  check("move I", get(&c, "i"), -26346);
+  check("move u", get(&c, "u"), -26338);
+
+  // output on the target
+  for (n = 0; n < 4; n++) {
+    ref_comp_sample(&c, t += 24, -1, -hold[n], 1, 0);
+    check("follow target", get(&c, "tgt"), hold[n]);
+    check("follow e", get(&c, "e"), 0);
+    check("follow state", get(&c, "state"), REF_LOOP_SS_CLOSED);
+  }
+
+  // target reaches zero with |e| <= 1504: the last closed-ramp update, then
+  // the release preset with um = rnd(-320 * 2863312, 16) = -13981 above u
+  ref_comp_sample(&c, t += 24, -5, 0, 1, 0);
+  check("last target", get(&c, "tgt"), 0);
+  check("last u shown", get(&c, "u"), -26346);
+  check("last I shown", get(&c, "i"), -26346);
+  check("last duty", get(&c, "duty"), 4070);
+  check("last state", get(&c, "state"), REF_LOOP_CLOSED);
+  check("release", get(&c, "release"), 1);
+  check("release um", get(&c, "um"), -13981);
+  check("release I", get(&c, "state_i"), -13981 * 4096);
+  check("release re-initializes", get(&c, "reinit"), 1);
+  check("release P", get(&c, "state_p1") | get(&c, "state_p2"), 0);
+
+  // D = (2^20 * (2^22 - 13981) + 2^29) >> 30
+  ref_comp_sample(&c, t += 24, 0, 0, 1, 0);
+  check("closed u", get(&c, "u"), -13981);
+  check("closed I", get(&c, "i"), -13981);
+  check("closed duty", get(&c, "duty"), 4082);
+
+  // SKIP_EN keeps I at the last closed-ramp update
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k);
+  comp_force(&c, REF_LOOP_SS_CLOSED, -112418816);
+  c.tgt       = 76;
+  c.tstep     = 94;
+  c.cfg.skip_en = 1;
+  ref_comp_sample(&c, 24, -5, 0, 1, 0);
+  check("skip last state", get(&c, "state"), REF_LOOP_CLOSED);
+  check("skip no release", get(&c, "release"), 0);
+  check("skip re-initializes", get(&c, "reinit"), 1);
+  check("skip I", get(&c, "state_i"), -112418816);
+
+  // so does um at or below u: um = rnd(-640 * 2863312, 16) = -27962 < -27446.
+  // The re-initialization then gives Ir = -27446 << 12 with e = 0, which drops
+  // the five LSB of I below one LSB of u.
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k);
+  comp_force(&c, REF_LOOP_SS_CLOSED, -112418811);
+  c.tgt   = 76;
+  c.tstep = 94;
+  ref_comp_sample(&c, 24, -10, 0, 1, 0);
+  check("low um last state", get(&c, "state"), REF_LOOP_CLOSED);
+  check("low um u", get(&c, "u"), -27446);
+  check("low um no release", get(&c, "release"), 0);
+  check("low um I shown", get(&c, "i36"), -112418811);
+  check("low um I", get(&c, "state_i"), -112418816);
+
+  // T keeps the loop on the closed ramp, even with the target at zero
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k);
+  comp_force(&c, REF_LOOP_SS_CLOSED, -112418816);
+  c.tstep = 94;
+  ref_comp_sample(&c, 24, -5, 0, 1, 1);
+  check("trunc not last", get(&c, "state"), REF_LOOP_SS_CLOSED);
+  check("trunc no release", get(&c, "release"), 0);
+  check("trunc I kept", get(&c, "state_i"), -112418816);
+  ref_comp_sample(&c, 48, -5, 0, 1, 0);
+  check("last without trunc", get(&c, "state"), REF_LOOP_CLOSED);
+}
+
+// =============================================================================
+// Compensator: freeze rules and fast path
+// =============================================================================
+static void test_comp_freeze(void)
+{
+  ref_comp_t c;
+  ref_coef_t big = {4096, 8388607, 0, 0, 0, 0, 0};
+  ref_coef_t ki  = {4096, 0, 0, 0, 0, 0, 0};
+  int64_t    t   = 0;
+
+  // P saturates at 2^31 - 1, so u sits at its positive limit with
+  // Draw = (2^20 * 12582911 + 2^29) >> 30 = 12288 inside DUTY_MAX
+  comp_start(&c, 0xFFFF, 64);
+  ref_comp_commit(&c, t, 0, &big);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  ref_comp_sample(&c, t += 24, -512, -60000, 1, 0);
+  check("u limit P", get(&c, "p"), 2147483647);
+  check("u limit u", get(&c, "u"), 8388607);
+  check("u limit duty", get(&c, "duty"), 12288);
+  check("u limit high", get(&c, "high"), 1);
+  check("u limit I", get(&c, "i36"), 245760000);
+  ref_comp_sample(&c, t += 24, -512, -60000, 1, 0);
+  check("high freezes I", get(&c, "i36"), 245760000);
+
+  // e = -1: P = rnd(-8388607, 4) = -524288, I = 245760000 - 4096,
+  // u = (245755904 - 8388608) / 4096
+  ref_comp_sample(&c, t += 24, 0, 1, 1, 0);
+  check("high lets I fall", get(&c, "i36"), 245755904);
+  check("high P", get(&c, "p"), -524288);
+  check("high u", get(&c, "u"), 57951);
+  check("high clears", get(&c, "high"), 0);
+
+  // onepu = 0 is low even with DUTY_MIN = 0
+  comp_start(&c, 0xFFFF, 64);
+  ref_comp_commit(&c, t, 0, &ki);
+  comp_force(&c, REF_LOOP_CLOSED, -((int64_t)1 << 34));
+  ref_comp_sample(&c, t += 24, 0, 0, 1, 0);
+  check("onepu zero u", get(&c, "u"), -4194304);
+  check("onepu zero duty", get(&c, "duty"), 0);
+  check("onepu zero low", get(&c, "low"), 1);
+  ref_comp_sample(&c, t += 24, 0, 10, 1, 0);
+  check("low freezes I", get(&c, "i36"), -((int64_t)1 << 34));
+  ref_comp_sample(&c, t += 24, 0, -10, 1, 0);
+  check("low lets I rise", get(&c, "i36"), -((int64_t)1 << 34) + 40960);
+  check("low u", get(&c, "u"), -4194294);
+  check("low clears", get(&c, "low"), 0);
+
+  // Draw below DUTY_MIN
+  c.cfg.duty_min = 5000;
+  ref_comp_sample(&c, t += 24, 0, -10, 1, 0);
+  check("duty min duty", get(&c, "duty"), 5000);
+  check("duty min low", get(&c, "low"), 1);
+
+  // T freezes a positive increment only
+  comp_start(&c, 0xFFFF, 64);
+  ref_comp_commit(&c, t, 0, &ki);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  ref_comp_sample(&c, t += 24, 0, -100, 1, 1);
+  check("trunc freezes", get(&c, "i36"), 0);
+  check("trunc flag", get(&c, "trunc"), 1);
+  ref_comp_sample(&c, t += 24, 0, 100, 1, 1);
+  check("trunc lets I fall", get(&c, "i36"), -409600);
+  ref_comp_sample(&c, t += 24, 0, -100, 1, 0);
+  check("no trunc integrates", get(&c, "i36"), 0);
+
+  // I saturates at s36
+  comp_force(&c, REF_LOOP_CLOSED, ((int64_t)1 << 35) - 100);
+  ref_comp_sample(&c, t += 24, 0, -100, 1, 0);
+  check("I saturates", get(&c, "i36"), ((int64_t)1 << 35) - 1);
+}
+
+// Skip mode makes a Draw with no pulse left a low update. At PERIOD 360 and
+// MIN_ON 11: 1820 * 360 = 655200 < 10 << 16 = 655360 <= 1821 * 360.
+// With FF = 2^20, Draw n comes from onepu = 1024 n.
+static void test_comp_skip_low(void)
+{
+  ref_comp_t c;
+  ref_coef_t ki = {4096, 0, 0, 0, 0, 0, 0};
+  int64_t    u1820 = 1820 * 1024 - 4194304;
+  int64_t    u1821 = 1821 * 1024 - 4194304;
+  int64_t    u2002 = 2002 * 1024 - 4194304;
+  int64_t    u_zero = 100 - 4194304;
+
+  comp_start(&c, 0xFFFF, 64);
+  c.cfg.period  = 360;
+  c.cfg.min_on  = 11;
+  c.cfg.skip_en = 1;
+  ref_comp_commit(&c, 0, 0, &ki);
+  comp_force(&c, REF_LOOP_CLOSED, u1820 * 4096);
+  ref_comp_sample(&c, 24, 0, 0, 1, 0);
+  check("skip low duty", get(&c, "duty"), 1820);
+  check("skip low", get(&c, "low"), 1);
+  ref_comp_sample(&c, 48, 0, 10, 1, 0);
+  check("skip low freezes I", get(&c, "i36"), u1820 * 4096);
+
+  comp_force(&c, REF_LOOP_CLOSED, u1821 * 4096);
+  ref_comp_sample(&c, 72, 0, 0, 1, 0);
+  check("skip carry duty", get(&c, "duty"), 1821);
+  check("skip carry not low", get(&c, "low"), 0);
+
+  // the old threshold MIN_ON << 16 made 2002 low
+  comp_force(&c, REF_LOOP_CLOSED, u2002 * 4096);
+  ref_comp_sample(&c, 96, 0, 0, 1, 0);
+  check("skip 2002 not low", get(&c, "low"), 0);
+
+  c.cfg.skip_en = 0;
+  comp_force(&c, REF_LOOP_CLOSED, u1820 * 4096);
+  ref_comp_sample(&c, 120, 0, 0, 1, 0);
+  check("no skip not low", get(&c, "low"), 0);
+
+  // the closed ramp is in skip mode whatever SKIP_EN says
+  comp_force(&c, REF_LOOP_SS_CLOSED, u1820 * 4096);
+  c.tgt   = 5000;
+  c.tstep = 94;
+  ref_comp_sample(&c, 144, 0, -5000, 1, 0);
+  check("ramp skip low", get(&c, "low"), 1);
+
+  // Draw = (2^20 * 100 + 2^29) >> 30 = 0 with onepu above zero: MIN_ON 0 and 1
+  // give a threshold of zero, MIN_ON 2 gives 1 << 16
+  c.cfg.skip_en = 1;
+  c.cfg.min_on  = 0;
+  comp_force(&c, REF_LOOP_CLOSED, u_zero * 4096);
+  ref_comp_sample(&c, 168, 0, 0, 1, 0);
+  check("zero draw duty", get(&c, "duty"), 0);
+  check("MIN_ON 0 not low", get(&c, "low"), 0);
+  c.cfg.min_on = 1;
+  comp_force(&c, REF_LOOP_CLOSED, u_zero * 4096);
+  ref_comp_sample(&c, 192, 0, 0, 1, 0);
+  check("MIN_ON 1 not low", get(&c, "low"), 0);
+  c.cfg.min_on = 2;
+  comp_force(&c, REF_LOOP_CLOSED, u_zero * 4096);
+  ref_comp_sample(&c, 216, 0, 0, 1, 0);
+  check("MIN_ON 2 low", get(&c, "low"), 1);
+
+  // PERIOD of the accept cycle: 1820 * 900 = 1638000 is not below 10 << 16
+  c.cfg.min_on = 11;
+  c.cfg.period = 900;
+  comp_force(&c, REF_LOOP_CLOSED, u1820 * 4096);
+  ref_comp_sample(&c, 240, 0, 0, 1, 0);
+  check("PERIOD 900 not low", get(&c, "low"), 0);
+}
+
+// The last closed-ramp update re-initializes as a bank change does, with
+// ki 4096, b0 4096, a1 -0.5 and g 6144 (Q2.22 scale of the DC gain).
+// At tgt 76 a sample with err_filt 320 moves the target to zero, e = -320:
+// P = rnd(4096 * -320, 4) = -81920, I = -110592000 - 1310720 = -111902720,
+// u = rnd(-111902720 - 1310720, 12) = -27640, Draw 4069.
+// Pdc = rnd(6144 * -320, 4) = -122880, Ir = (-27640 << 12) + 1966080.
+static void comp_last_setup(ref_comp_t *c, int skip_en, const ref_coef_t *k)
+{
+  ref_coef_t k1 = {4096, 4096, 0, 0, -2097152, 0, 2048};
+
+  comp_start(c, 0x4000, 64);
+  c->cfg.period  = 360;
+  c->cfg.min_on  = 11;
+  c->cfg.skip_en = skip_en;
+  ref_comp_commit(c, 0, 0, k);
+  ref_comp_commit(c, 0, 1, &k1);
+  comp_force(c, REF_LOOP_SS_CLOSED, -110592000);
+  c->tgt   = 76;
+  c->tstep = 94;
+}
+
+static void test_comp_last_reinit(void)
+{
+  ref_comp_t c;
+  ref_coef_t k  = {4096, 4096, 0, 0, -2097152, 0, 6144};
+  ref_coef_t k2 = {4096, 4096, 0, 0, -2097152, 0, 1024};
+
+  // SKIP_EN set: u' = u, I' = Ir = -111247360, P = -1966080 >> 4
+  comp_last_setup(&c, 1, &k);
+  ref_comp_sample(&c, 24, -5, 320, 1, 0);
+  check("last e", get(&c, "e"), -320);
+  check("last P", get(&c, "p"), -81920);
+  check("last u shown", get(&c, "u"), -27640);
+  check("last I shown", get(&c, "i"), -27320);
+  check("last duty", get(&c, "duty"), 4069);
+  check("last state", get(&c, "state"), REF_LOOP_CLOSED);
+  check("last no release", get(&c, "release"), 0);
+  check("last reinit", get(&c, "reinit"), 1);
+  check("last reinit I", get(&c, "state_i"), -111247360);
+  check("last reinit P1", get(&c, "state_p1"), -122880);
+  check("last reinit P2", get(&c, "state_p2"), -122880);
+  check("last reinit e1", get(&c, "state_e1"), -320);
+  check("last reinit e2", get(&c, "state_e2"), -320);
+  check("last u after", get(&c, "u_after"), -27640);
+
+  // next update, e = -320: P = -81920 - rnd(-2097152 * -122880, 22) = -143360,
+  // I = -111247360 - 1310720, u = rnd(-112558080 - 2293760, 12) = -28040.
+  // Without the re-initialization u would be -28120.
+  ref_comp_sample(&c, 48, -5, 320, 1, 0);
+  check("after last P", get(&c, "p"), -143360);
+  check("after last I", get(&c, "i36"), -112558080);
+  check("after last u", get(&c, "u"), -28040);
+
+  // SKIP_EN clear and um = rnd(320 * 2863312, 16) = 13981 above u: the
+  // release I = (13981 << 12) + (81920 << 4) = 58576896 is replaced by
+  // Ir = (13981 << 12) + 1966080 = 59232256, P = -122880
+  comp_last_setup(&c, 0, &k);
+  ref_comp_sample(&c, 24, 5, 320, 1, 0);
+  check("release last u shown", get(&c, "u"), -27640);
+  check("release last um", get(&c, "um"), 13981);
+  check("release last", get(&c, "release"), 1);
+  check("release last reinit", get(&c, "reinit"), 1);
+  check("release last u after", get(&c, "u_after"), 13981);
+  check("release last I", get(&c, "state_i"), 59232256);
+  check("release last P", get(&c, "state_p1"), -122880);
+  check("release last P2", get(&c, "state_p2"), -122880);
+
+  // a low last update keeps I at least I[n]: I0 = -2341000 << 12, e = 320,
+  // I = I0 + 1310720 = -9587425280, u = rnd(I + (81920 << 4), 12) = -2340360,
+  // Draw 1810 and 1810 * 360 < 10 << 16. Ir = (u << 12) - 1966080 is below
+  // I, so I' = I and P = ((u << 12) - I) >> 4 = 81920.
+  comp_last_setup(&c, 1, &k);
+  c.integ = (int64_t)-2341000 * 4096;
+  ref_comp_sample(&c, 24, 5, -320, 1, 0);
+  check("low last e", get(&c, "e"), 320);
+  check("low last u", get(&c, "u"), -2340360);
+  check("low last duty", get(&c, "duty"), 1810);
+  check("low last low", get(&c, "low"), 1);
+  check("low last state", get(&c, "state"), REF_LOOP_CLOSED);
+  check("low last I", get(&c, "state_i"), INT64_C(-9587425280));
+  check("low last P", get(&c, "state_p1"), 81920);
+
+  // a bank change judged in SS_CLOSED meets the last update: one
+  // re-initialization with g 2048 of bank 1 (loaded while OFF), Pdc = -40960,
+  // Ir = (-27640 << 12) + 655360 = -112558080
+  comp_last_setup(&c, 1, &k);
+  ref_comp_bank(&c, 10, 1);
+  check("bank waits for the boundary", get(&c, "bank"), 0);
+  ref_comp_sample(&c, 24, -5, 320, 1, 0);
+  check("bank last u shown", get(&c, "u"), -27640);
+  check("bank last bank", get(&c, "bank"), 1);
+  check("bank last state", get(&c, "state"), REF_LOOP_CLOSED);
+  check("bank last I", get(&c, "state_i"), -112558080);
+  check("bank last P", get(&c, "state_p1"), -40960);
+  check("bank last pending", get(&c, "bank_pending"), 0);
+
+  // and with a commit to the new bank at the same boundary, g 1024:
+  // Pdc = -20480, Ir = (-27640 << 12) + 327680 = -112885760
+  comp_last_setup(&c, 1, &k);
+  ref_comp_bank(&c, 10, 1);
+  ref_comp_commit(&c, 12, 1, &k2);
+  check("commit waits for the boundary", get(&c, "pending"), 1);
+  ref_comp_sample(&c, 24, -5, 320, 1, 0);
+  check("commit last g", get(&c, "g"), 1024);
+  check("commit last I", get(&c, "state_i"), -112885760);
+  check("commit last P", get(&c, "state_p1"), -20480);
+  check("commit last pending", get(&c, "pending"), 0);
+}
+
+// The last closed-ramp update allows |e| up to B = max(16 x tstep, 1024)
+static void test_comp_ramp_end(void)
+{
+  ref_comp_t c;
+
+  comp_start(&c, 0xFFFF, 1);
+  comp_force(&c, REF_LOOP_SS_CLOSED, 0);
+  c.tstep = 1;
+  ref_comp_sample(&c, 24, -16, -1024, 1, 0);
+  check("ramp end at 1024", get(&c, "state"), REF_LOOP_CLOSED);
+
+  comp_start(&c, 0xFFFF, 1);
+  comp_force(&c, REF_LOOP_SS_CLOSED, 0);
+  c.tstep = 1;
+  ref_comp_sample(&c, 24, 16, 1025, 1, 0);
+  check("ramp goes on at -1025", get(&c, "state"), REF_LOOP_SS_CLOSED);
+
+  comp_start(&c, 0xFFFF, 1);
+  comp_force(&c, REF_LOOP_SS_CLOSED, 0);
+  c.tstep = 80;
+  ref_comp_sample(&c, 24, -20, -1280, 1, 0);
+  check("ramp end at 16 tstep", get(&c, "state"), REF_LOOP_CLOSED);
+  comp_force(&c, REF_LOOP_SS_CLOSED, 0);
+  ref_comp_sample(&c, 48, -20, -1281, 1, 0);
+  check("ramp goes on past 16 tstep", get(&c, "state"), REF_LOOP_SS_CLOSED);
+}
+
+// SS_TIMEOUT x 256 accepted samples from the loop leaving OFF, while not CLOSED
+static void test_comp_timeout(void)
+{
+  ref_comp_t c;
+  int64_t    t = 0;
+  int        n, pulses = 0, at = -1;
+
+  comp_start(&c, 0xFFFF, 64);
+  c.cfg.ss_timeout = 1;
+  ref_comp_sample(&c, t, 0, 0, 1, 0);
+  comp_ready(&c, t);
+  for (n = 1; n <= 300; n++) {
+    ref_comp_sample(&c, t += 24, -512, -32768, 0, 0);
+    if (get(&c, "ss_timeout")) {
+      pulses++;
+      at = n;
+    }
+  }
+  check("timeout once", pulses, 1);
+  check("timeout at 256", at, 256);
+
+  // OFF clears the count
+  ref_comp_rail(&c, t + 1, 0);
+  ref_comp_rail(&c, t + 2, 1);
+  for (n = 1, pulses = 0; n <= 255; n++) {
+    ref_comp_sample(&c, t += 24, -512, -32768, 0, 0);
+    pulses += (int)get(&c, "ss_timeout");
+  }
+  check("count restarts", pulses, 0);
+  ref_comp_sample(&c, t += 24, -512, -32768, 0, 0);
+  check("timeout after a restart", get(&c, "ss_timeout"), 1);
+
+  // zero never times out
+  comp_start(&c, 0xFFFF, 64);
+  comp_ready(&c, 0);
+  c.cfg.ss_timeout = 0;
+  for (n = 1, pulses = 0; n <= 300; n++) {
+    ref_comp_sample(&c, 24 * n, -512, -32768, 0, 0);
+    pulses += (int)get(&c, "ss_timeout");
+  }
+  check("zero timeout", pulses, 0);
+
+  // a loop that is CLOSED at the count does not time out
+  comp_start(&c, 0xFFFF, 64);
+  comp_ready(&c, 0);
+  c.cfg.ss_timeout = 1;
+  ref_comp_sample(&c, 24, -10, -640, 1, 0);
+  check("timeout case hand-over", get(&c, "state"), REF_LOOP_SS_CLOSED);
+  for (n = 2, pulses = 0; n <= 300; n++) {
+    ref_comp_sample(&c, 24 * n, 0, 0, 1, 0);
+    pulses += (int)get(&c, "ss_timeout");
+  }
+  check("closed loop no timeout", pulses, 0);
+  check("closed loop state", get(&c, "state"), REF_LOOP_CLOSED);
+}
+
+// Timeout edges. Sample 1 leaves WAIT and hands over with tgt = 64; samples
+// with ed 1600 hold the target (lag 1536 above B = 1504), and a sample with
+// ed 64 moves it to zero with e = 64, the last closed-ramp update.
+static int comp_hold_run(ref_comp_t *c, int holds, int64_t *t, int *at)
+{
+  int n, pulses = 0;
+
+  ref_comp_sample(c, *t += 24, -1, -64, 1, 0);
+  if (get(c, "ss_timeout")) pulses++;
+  for (n = 2; n <= holds + 1; n++) {
+    ref_comp_sample(c, *t += 24, -25, -1600, 1, 0);
+    if (get(c, "ss_timeout")) {
+      pulses++;
+      *at = n;
+    }
+  }
+  ref_comp_sample(c, *t += 24, -1, -64, 1, 0);
+  if (get(c, "ss_timeout")) {
+    pulses++;
+    *at = holds + 2;
+  }
+  return pulses;
+}
+
+static void test_comp_timeout_edges(void)
+{
+  ref_comp_t c;
+  int64_t    t = 0;
+  int        n, pulses, at = -1;
+
+  // the last closed-ramp update is sample 256 and times out
+  comp_start(&c, 0xFFFF, 64);
+  c.cfg.ss_timeout = 1;
+  comp_ready(&c, t);
+  pulses = comp_hold_run(&c, 254, &t, &at);
+  check("last update tstep", get(&c, "tstep"), 94);
+  check("last update is 256", get(&c, "ss_count"), 256);
+  check("last update closes", get(&c, "state"), REF_LOOP_CLOSED);
+  check("last update timeout", get(&c, "ss_timeout"), 1);
+  check("last update pulses", pulses, 1);
+  check("last update pulse at", at, 256);
+  ref_comp_sample(&c, t += 24, 0, 0, 1, 0);
+  check("closed after the pulse", get(&c, "ss_timeout"), 0);
+
+  // closing at sample 255 leaves sample 256 in CLOSED, no timeout
+  comp_start(&c, 0xFFFF, 64);
+  c.cfg.ss_timeout = 1;
+  comp_ready(&c, t);
+  at = -1;
+  pulses = comp_hold_run(&c, 253, &t, &at);
+  check("early close state", get(&c, "state"), REF_LOOP_CLOSED);
+  ref_comp_sample(&c, t += 24, 0, 0, 1, 0);
+  pulses += (int)get(&c, "ss_timeout");
+  check("early close no pulse", pulses, 0);
+
+  // SS_TIMEOUT written below the count: the count goes past 256, no timeout
+  comp_start(&c, 0xFFFF, 64);
+  comp_ready(&c, t);
+  for (n = 1, pulses = 0; n <= 300; n++) {
+    if (n == 281) c.cfg.ss_timeout = 1;
+    ref_comp_sample(&c, t += 24, -512, -32768, 0, 0);
+    pulses += (int)get(&c, "ss_timeout");
+  }
+  check("late SS_TIMEOUT count", get(&c, "ss_count"), 300);
+  check("late SS_TIMEOUT no pulse", pulses, 0);
+
+  // and at the next soft start it counts from zero
+  ref_comp_rail(&c, t + 1, 0);
+  ref_comp_rail(&c, t + 2, 1);
+  for (n = 1, pulses = 0, at = -1; n <= 300; n++) {
+    ref_comp_sample(&c, t += 24, -512, -32768, 0, 0);
+    if (get(&c, "ss_timeout")) {
+      pulses++;
+      at = n;
+    }
+  }
+  check("next soft start pulse", pulses, 1);
+  check("next soft start at 256", at, 256);
+
+  // SS_TIMEOUT raised from 1 to 2 at count 200 moves the timeout to 512
+  comp_start(&c, 0xFFFF, 64);
+  c.cfg.ss_timeout = 1;
+  comp_ready(&c, t);
+  for (n = 1, pulses = 0, at = -1; n <= 600; n++) {
+    if (n == 201) c.cfg.ss_timeout = 2;
+    ref_comp_sample(&c, t += 24, -512, -32768, 0, 0);
+    if (get(&c, "ss_timeout")) {
+      pulses++;
+      at = n;
+    }
+  }
+  check("raised SS_TIMEOUT pulse", pulses, 1);
+  check("raised SS_TIMEOUT at 512", at, 512);
+
+  // a sample in the cycle the rail starts is taken in OFF and not counted
+  comp_start(&c, 0xFFFF, 64);
+  c.cfg.ss_timeout = 1;
+  ref_comp_sample(&c, t += 24, -512, -32768, 0, 0);
+  comp_ready(&c, t);
+  check("OFF sample not counted", get(&c, "ss_count"), 0);
+}
+
+static void test_comp_fast_droop(void)
 {
   ref_comp_t     c;
   ref_comp_cfg_t cfg;
   ref_coef_t     k0 = {4096, 0, 0, 0, 0, 0, 0};
-  ref_coef_t     k1 = {0, 4096, 0, 0, 0, 0, 4096};
   int64_t        t = 0;
-  int            n;
 
-  comp_start(&c, 0xFFFF);
+  comp_start(&c, 0xFFFF, 64);
   cfg = c.cfg;
   cfg.fp_entry   = 1000;
   cfg.fp_exit    = 100;
@@ -319,48 +994,375 @@ static void test_comp_fast_droop_bank(void)
   cfg.fp_holdoff = 1;
   ref_comp_cfg(&c, &cfg);
   ref_comp_commit(&c, 0, 0, &k0);
-  ref_comp_commit(&c, 0, 1, &k1);
-  ref_comp_rail(&c, 0, 1);
-  ref_comp_ff(&c, 0, 1, 1048576, 0);
-  for (n = 0; n < 4; n++) ref_comp_sample(&c, t += 24, -1, -64, 1);
-  check("fp closed", get(&c, "state"), REF_LOOP_CLOSED);
 
-  ref_comp_sample(&c, t += 24, -20, -1280, 1);
+  // not evaluated on the closed ramp
+  comp_force(&c, REF_LOOP_SS_CLOSED, 0);
+  c.tstep = 94;
+  c.tgt   = 2000;
+  ref_comp_sample(&c, t += 24, -60, -4000, 1, 0);
+  check("ramp e over entry", get(&c, "e"), 2000);
+  check("no fast on the ramp", get(&c, "fast"), 0);
+  check("ramp integrates", get(&c, "i"), 2000);
+
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  c.e1 = 0;
+  ref_comp_sample(&c, t += 24, -20, -1280, 1, 0);
   check("fp enters", get(&c, "fast"), 1);
   check("fp frozen", get(&c, "i"), 0);
-  ref_comp_sample(&c, t += 24, -20, -1280, 1);
+  ref_comp_sample(&c, t += 24, -20, -1280, 1, 0);
   check("fp still active", get(&c, "fast"), 1);
-  ref_comp_sample(&c, t += 24, -20, -1280, 1);
+  ref_comp_sample(&c, t += 24, -20, -1280, 1, 0);
   check("fp count out", get(&c, "fast"), 0);
   check("fp holdoff", get(&c, "fp_state"), REF_FP_HOLDOFF);
   check("fp integrates in holdoff", get(&c, "i"), 1280);
-  ref_comp_sample(&c, t += 24, -20, -1280, 1);
+  ref_comp_sample(&c, t += 24, -20, -1280, 1, 0);
   check("fp idle", get(&c, "fp_state"), REF_FP_IDLE);
-  ref_comp_sample(&c, t += 24, -20, -1280, 1);
+  ref_comp_sample(&c, t += 24, -20, -1280, 1, 0);
   check("fp again", get(&c, "fast"), 1);
-  ref_comp_sample(&c, t += 24, 0, 0, 1);
+  ref_comp_sample(&c, t += 24, 0, 0, 1, 0);
   check("fp exit on e", get(&c, "fp_state"), REF_FP_HOLDOFF);
 
   // droop lands four cycles after the current strobe
   ref_comp_itot(&c, t + 20, 6400, 1024, 1);
-  ref_comp_sample(&c, t += 23, 0, 0, 1);
+  ref_comp_sample(&c, t += 23, 0, 0, 1, 0);
   check("droop too early", get(&c, "e"), 0);
-  ref_comp_sample(&c, t += 24, 0, 0, 1);
+  ref_comp_sample(&c, t += 24, 0, 0, 1, 0);
   check("droop used", get(&c, "droop"), 12800);
   check("droop e", get(&c, "e"), -12800);
+}
 
-  // bank change: update with bank 0 then re-init from bank 1
-  ref_comp_bank(&c, t + 1, 1);
-  ref_comp_sample(&c, t += 24, 0, -1200, 1);
-  check("bank e", get(&c, "e"), -11600);
-  check("bank old I", get(&c, "i"), -21840);
-  check("bank old u", get(&c, "u"), -21840);
-  check("bank reinit I", get(&c, "i_after"), -10240);
+// =============================================================================
+// Compensator: divider reciprocal and its timing
+// =============================================================================
+static void test_comp_rv(void)
+{
+  ref_comp_t c;
+
+  check("rcp 0.75 V", ref_rcp(9600), RV_9600);
+  check("rcp lowest", ref_rcp(1639), 16771074);
+  check("rcp overflow", ref_rcp(1638), -1);
+  check("rcp zero", ref_rcp(0), -1);
+
+  // the valid flag rises the cycle after the first RV, so its strobe cycle still waits
+  comp_start(&c, 0xFFFF, 64);
+  ref_comp_rail(&c, 0, 1);
+  ref_comp_ff(&c, 0, 1, FF_16TH, 0);
+  ref_comp_rv(&c, 24, 1, RV_9600, 0);
+  ref_comp_sample(&c, 24, -10, -640, 1, 0);
+  check("rv strobe cycle waits", get(&c, "state"), REF_LOOP_WAIT);
+  ref_comp_rv(&c, 25, 0, 0, 1);
+  check("rv next cycle", get(&c, "rv"), RV_9600);
+  ref_comp_sample(&c, 48, -10, -640, 1, 0);
+  check("rv hand-over", get(&c, "handover"), 1);
+  check("rv hand-over um", get(&c, "um"), -27962);
+
+  // a new RV strobed in the accept cycle is used from the next one
+  comp_start(&c, 0xFFFF, 64);
+  comp_ready(&c, 0);
+  ref_comp_rv(&c, 24, 1, 2 * RV_9600, 1);
+  ref_comp_sample(&c, 24, -10, -640, 1, 0);
+  check("older rv used", get(&c, "um"), -27962);
+}
+
+// =============================================================================
+// Compensator: rail stop and coefficient banks
+// =============================================================================
+static void test_comp_rail_stop(void)
+{
+  ref_comp_t c;
+  ref_coef_t k = {4096, 4096, 0, 0, 0, 0, 4096};
+  ref_coef_t k1 = {0, 8192, 0, 0, 0, 0, 8192};
+
+  // stop while the update is under way: D = 0 and nothing kept
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k);
+  comp_force(&c, REF_LOOP_CLOSED, 409600);
+  ref_comp_sample(&c, 24, 0, -100, 1, 0);
+  check("before stop duty", get(&c, "duty"), 4096);
+  ref_comp_bank(&c, 26, 1);
+  ref_comp_rail(&c, 30, 0);
+  ref_comp_duty(&c, 40);
+  check("stopped update duty", get(&c, "duty"), 0);
+  check("stopped update", get(&c, "aborted"), 1);
+  check("stopped state", get(&c, "state"), REF_LOOP_OFF);
+  check("stopped I", get(&c, "state_i"), 0);
+  check("pending bank applied", get(&c, "bank"), 1);
+  check("no reinit at stop", get(&c, "reinit"), 0);
+  ref_comp_rail(&c, 31, 1);
+  check("wait again", get(&c, "state"), REF_LOOP_WAIT);
+
+  // a stop after the duty has left keeps that duty
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k);
+  comp_force(&c, REF_LOOP_CLOSED, 409600);
+  ref_comp_sample(&c, 24, 0, -100, 1, 0);
+  ref_comp_duty(&c, 40);
+  ref_comp_rail(&c, 41, 0);
+  check("late stop duty", get(&c, "duty"), 4096);
+  check("late stop", get(&c, "aborted"), 0);
+
+  // OFF from the duty cycle on does not interrupt: a stop one cycle before the duty
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k);
+  comp_force(&c, REF_LOOP_CLOSED, 409600);
+  ref_comp_sample(&c, 24, 0, -100, 1, 0);
+  ref_comp_rail(&c, 39, 0);
+  ref_comp_duty(&c, 40);
+  check("stop before the duty keeps it", get(&c, "duty"), 4096);
+  check("stop before the duty", get(&c, "aborted"), 0);
+  check("stop before the duty clears I", get(&c, "state_i"), 0);
+
+  // OFF in the cycle after the accept does: a stop in the accept cycle
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k);
+  comp_force(&c, REF_LOOP_CLOSED, 409600);
+  ref_comp_sample(&c, 24, 0, -100, 1, 0);
+  ref_comp_rail(&c, 24, 0);
+  ref_comp_duty(&c, 40);
+  check("stop in the accept cycle", get(&c, "aborted"), 1);
+  check("stop in the accept cycle duty", get(&c, "duty"), 0);
+
+  // no duty call: an update is under way for at most 18 cycles
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k1);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  ref_comp_sample(&c, 24, 0, -100, 1, 0);
+  ref_comp_rail(&c, 43, 0);
+  check("stop after the latency", get(&c, "aborted"), 0);
+}
+
+static void test_comp_banks(void)
+{
+  ref_comp_t c;
+  ref_coef_t k0  = {4096, 4096, 0, 0, 0, 0, 4096};
+  ref_coef_t k1  = {0, 8192, 0, 0, 0, 0, 8192};
+  ref_coef_t kg0 = {0, 8192, 0, 0, 0, 0, 0};
+  ref_coef_t kgh = {0, 8192, 0, 0, 0, 0, 16384};
+
+  // e = 100 with bank 0: P = rnd(4096 * 100, 4) = 25600, I = 409600,
+  // u = (409600 + 409600) / 4096 = 200; bank 1 gives Pdc = rnd(8192 * 100, 4)
+  // = 51200 and Ir = (200 << 12) - (51200 << 4) = 0
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k0);
+  ref_comp_commit(&c, 0, 1, &k1);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  ref_comp_bank(&c, 1, 1);
+  check("bank pending", get(&c, "bank_pending"), 1);
+  check("bank not yet", get(&c, "bank"), 0);
+  ref_comp_sample(&c, 24, -2, -100, 1, 0);
+  check("bank old u", get(&c, "u"), 200);
+  check("bank old I", get(&c, "i36"), 409600);
+  check("bank reinit", get(&c, "reinit"), 1);
   check("bank active", get(&c, "bank"), 1);
-  ref_comp_sample(&c, t += 24, 0, -1200, 1);
-  check("bank steady P", get(&c, "p"), -11600);
-  check("bank steady I", get(&c, "i"), -10240);
-  check("bank steady u", get(&c, "u"), -21840);
+  check("bank reinit I", get(&c, "state_i"), 0);
+  check("bank reinit P", get(&c, "state_p1"), 51200);
+  check("bank reinit P2", get(&c, "state_p2"), 51200);
+  check("bank reinit e", get(&c, "state_e2"), 100);
+  ref_comp_duty(&c, 40);
+  ref_comp_sample(&c, 48, -2, -100, 1, 0);
+  check("bank steady P", get(&c, "p"), 51200);
+  check("bank steady u", get(&c, "u"), 200);
+
+  // g = 0: Ir = 819200 above I[n] = 409600; a high update keeps I and P takes
+  // the rest, (819200 - 409600) >> 4
+  comp_start(&c, 4000, 64);
+  ref_comp_commit(&c, 0, 0, &k0);
+  ref_comp_commit(&c, 0, 1, &kg0);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  ref_comp_bank(&c, 1, 1);
+  ref_comp_sample(&c, 24, -2, -100, 1, 0);
+  check("high reinit duty", get(&c, "duty"), 4000);
+  check("high reinit I", get(&c, "state_i"), 409600);
+  check("high reinit P", get(&c, "state_p1"), 25600);
+
+  // the same without the clamp: I' = Ir and P = Pdc = 0
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k0);
+  ref_comp_commit(&c, 0, 1, &kg0);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  ref_comp_bank(&c, 1, 1);
+  ref_comp_sample(&c, 24, -2, -100, 1, 0);
+  check("free reinit I", get(&c, "state_i"), 819200);
+  check("free reinit P", get(&c, "state_p1"), 0);
+
+  // g = 16384: Ir = 819200 - (102400 << 4) below I[n]; a low update keeps I
+  comp_start(&c, 0x4000, 64);
+  c.cfg.duty_min = 5000;
+  ref_comp_commit(&c, 0, 0, &k0);
+  ref_comp_commit(&c, 0, 1, &kgh);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  ref_comp_bank(&c, 1, 1);
+  ref_comp_sample(&c, 24, -2, -100, 1, 0);
+  check("low reinit duty", get(&c, "duty"), 5000);
+  check("low reinit I", get(&c, "state_i"), 409600);
+  check("low reinit P", get(&c, "state_p1"), 25600);
+
+  // T: the increment is frozen, u = 100, Ir = 409600 limited to I[n] = 0
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k0);
+  ref_comp_commit(&c, 0, 1, &kg0);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  ref_comp_bank(&c, 1, 1);
+  ref_comp_sample(&c, 24, -2, -100, 1, 1);
+  check("trunc reinit u", get(&c, "u"), 100);
+  check("trunc reinit I", get(&c, "state_i"), 0);
+  check("trunc reinit P", get(&c, "state_p1"), 25600);
+
+  // fast path: Ir = 409600 - (102400 << 4) would be below I[n] = 0, fast keeps I
+  comp_start(&c, 0x4000, 64);
+  c.cfg.fp_entry = 50;
+  ref_comp_commit(&c, 0, 0, &k0);
+  ref_comp_commit(&c, 0, 1, &kgh);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  ref_comp_bank(&c, 1, 1);
+  ref_comp_sample(&c, 24, -2, -100, 1, 0);
+  check("fast reinit fast", get(&c, "fast"), 1);
+  check("fast reinit I", get(&c, "state_i"), 0);
+  check("fast reinit P", get(&c, "state_p1"), 25600);
+
+  // a commit to the active bank re-initializes, one to another bank only writes
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k0);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  ref_comp_commit(&c, 1, 2, &k1);
+  ref_comp_sample(&c, 24, -2, -100, 1, 0);
+  check("other bank no reinit", get(&c, "reinit"), 0);
+  check("other bank written", c.bank[2].g, 8192);
+  ref_comp_duty(&c, 40);
+  ref_comp_commit(&c, 41, 0, &kg0);
+  ref_comp_commit(&c, 42, 0, &k1);
+  check("second commit ignored", c.commit_coef.g, 0);
+  ref_comp_sample(&c, 48, -2, -100, 1, 0);
+  check("active bank reinit", get(&c, "reinit"), 1);
+  check("active bank committed", c.bank[0].g, 0);
+
+  // bank change and commit at one boundary: the committed bank 3 after it
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k0);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  ref_comp_bank(&c, 1, 3);
+  ref_comp_commit(&c, 2, 3, &k1);
+  ref_comp_sample(&c, 24, -2, -100, 1, 0);
+  check("joint boundary bank", get(&c, "bank"), 3);
+  check("joint boundary P", get(&c, "state_p1"), 51200);
+}
+
+static void test_comp_bank_soft_start(void)
+{
+  ref_comp_t c;
+  ref_coef_t k0 = {4096, 4096, 0, 0, 0, 0, 4096};
+  ref_coef_t kb = {0, 4096, 0, 0, 0, 0, 4096};
+  ref_coef_t kn = {0, 4096, 0, 0, 0, 0, -4096};
+
+  // a request while the hand-over is under way is judged in SS_OPEN and the
+  // preset stands; one after its duty waits for the next update
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k0);
+  ref_comp_commit(&c, 0, 1, &kb);
+  comp_ready(&c, 0);
+  ref_comp_sample(&c, 24, -10, -640, 1, 0);
+  ref_comp_bank(&c, 26, 1);
+  check("hand-over request at once", get(&c, "bank"), 1);
+  check("hand-over request no reinit", get(&c, "reinit"), 0);
+  check("hand-over preset stands", get(&c, "state_i"), -114532352);
+  ref_comp_duty(&c, 40);
+  ref_comp_bank(&c, 41, 0);
+  check("closed ramp request waits", get(&c, "bank_pending"), 1);
+  check("closed ramp bank kept", get(&c, "bank"), 1);
+
+  // re-initialization at the last closed-ramp update takes the release u':
+  // um = rnd(320 * 2863312, 16) = 13981, Pdc = 0, I' = 13981 << 12, P = 0
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &kb);
+  comp_force(&c, REF_LOOP_SS_CLOSED, 0);
+  c.tgt   = 50;
+  c.tstep = 94;
+  ref_comp_bank(&c, 1, 0);
+  ref_comp_sample(&c, 24, 5, 0, 1, 0);
+  check("last reinit state", get(&c, "state"), REF_LOOP_CLOSED);
+  check("last reinit release", get(&c, "release"), 1);
+  check("last reinit", get(&c, "reinit"), 1);
+  check("last reinit u'", get(&c, "u_after"), 13981);
+  check("last reinit I", get(&c, "state_i"), 13981 * 4096);
+  check("last reinit P", get(&c, "state_p1"), 0);
+
+  // a high update limits I' to the released I, which equals Ir here
+  comp_start(&c, 4000, 64);
+  ref_comp_commit(&c, 0, 0, &kn);
+  comp_force(&c, REF_LOOP_SS_CLOSED, 0);
+  c.tgt   = 50;
+  c.tstep = 94;
+  ref_comp_bank(&c, 1, 0);
+  ref_comp_sample(&c, 24, 5, 0, 1, 0);
+  check("high last duty", get(&c, "duty"), 4000);
+  check("high last I", get(&c, "state_i"), 13981 * 4096);
+  check("high last P", get(&c, "state_p1"), 0);
+
+  // a request during the last closed-ramp update waits for the first CLOSED one
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &kb);
+  comp_force(&c, REF_LOOP_SS_CLOSED, 0);
+  c.tstep = 94;
+  ref_comp_sample(&c, 24, 0, 0, 1, 0);
+  ref_comp_bank(&c, 30, 0);
+  check("last update request waits", get(&c, "bank_pending"), 1);
+  ref_comp_duty(&c, 40);
+  ref_comp_sample(&c, 48, 0, -100, 1, 0);
+  check("first closed reinit", get(&c, "reinit"), 1);
+  check("first closed P", get(&c, "state_p1"), 25600);
+}
+
+// =============================================================================
+// Compensator against its real-valued twin
+// =============================================================================
+static uint32_t twin_rng = 12345u;
+
+static int64_t twin_rand(int64_t lo, int64_t hi)
+{
+  twin_rng = twin_rng * 1664525u + 1013904223u;
+  return lo + (int64_t)((twin_rng >> 8) % (uint32_t)(hi - lo + 1));
+}
+
+// The banks of the comp bench's twin run, 100,000 closed updates each
+static void test_comp_twin(void)
+{
+  ref_comp_t c;
+  ref_twin_t t;
+  ref_coef_t k;
+  int        nphase, n, frozen;
+  double     u_worst = 0, d_worst = 0;
+
+  for (nphase = 1; nphase <= 8; nphase++) {
+    double u_max = 0, d_max = 0;
+
+    ref_design(nphase, nphase <= 4 ? 360 : 540, 12.0, &k);
+    comp_start(&c, 0xFFFF, 64);
+    ref_comp_commit(&c, 0, 0, &k);
+    comp_force(&c, REF_LOOP_CLOSED, 0);
+    ref_twin_reset(&t);
+    ref_twin_load(&t, &k);
+    ref_twin_state(&t, c.integ, c.p1, c.p2, c.e1, c.e2);
+    frozen = 0;
+    for (n = 0; n < 100000; n++) {
+      int64_t filt = twin_rand(-64, 64);
+      double  tu, err;
+
+      ref_comp_sample(&c, 24 * (n + 1), ref_asr(filt, 6), filt, 1, 0);
+      tu  = ref_twin_update(&t, (double)get(&c, "e"));
+      err = fabs((double)get(&c, "u") - tu);
+      if (err > u_max) u_max = err;
+      err = fabs((double)get(&c, "duty") - ref_twin_duty(tu, FF_16TH));
+      if (err > d_max) d_max = err;
+      frozen += get(&c, "high") || get(&c, "low") || get(&c, "fast");
+    }
+    printf("twin %d phases: largest |u - u_twin| %.3f LSB, |D - D_twin| %.3f LSB\n", nphase,
+           u_max, d_max);
+    check("twin run unfrozen", frozen, 0);
+    if (u_max > u_worst) u_worst = u_max;
+    if (d_max > d_worst) d_worst = d_max;
+  }
+  check("twin u within 2 LSB", u_worst <= 2.0, 1);
+  check("twin D within 2 LSB", d_worst <= 2.0, 1);
 }
 
 // =============================================================================
@@ -427,8 +1429,22 @@ int main(void)
   test_divider();
   test_dpwm();
   test_phase();
-  test_comp_soft_start();
-  test_comp_fast_droop_bank();
+  test_comp_open_ramp();
+  test_comp_full_ramp();
+  test_comp_positive_handover();
+  test_comp_closed_ramp();
+  test_comp_freeze();
+  test_comp_skip_low();
+  test_comp_last_reinit();
+  test_comp_ramp_end();
+  test_comp_timeout();
+  test_comp_timeout_edges();
+  test_comp_fast_droop();
+  test_comp_rv();
+  test_comp_rail_stop();
+  test_comp_banks();
+  test_comp_bank_soft_start();
+  test_comp_twin();
   test_plant();
   printf("%ld passed, %ld failed\n", passed, failed);
   return failed != 0;

@@ -166,28 +166,26 @@ module mrm_cover
   // ---------------------------------------------------------------------------
   // Compensator
   // ---------------------------------------------------------------------------
-  c_loop_soft_start :
-  cover property (@(posedge i_clk) disable iff (!rst_n) $rose(loop_state == LOOP_SS));
-  c_loop_closed :
-  cover property (@(posedge i_clk) disable iff (!rst_n) $rose(loop_state == LOOP_CLOSED));
-  c_loop_stop_closed :
-  cover property (@(posedge i_clk) disable iff (!rst_n) $past(
-      loop_state
-  ) == LOOP_CLOSED && loop_state == LOOP_OFF);
-  c_ss_skip :
-  cover property (@(posedge i_clk) disable iff (!rst_n) duty_valid && ss_skip);
-  c_sample_drop :
-  cover property (@(posedge i_clk) disable iff (!rst_n) drop_count != $past(
-      drop_count
-  ) && drop_count != '0);
-  c_droop :
-  cover property (@(posedge i_clk) disable iff (!rst_n) e_valid && droop != '0);
-  c_fast_entry :
-  cover property (@(posedge i_clk) disable iff (!rst_n) $rose(fast));
-  c_bank_change_closed :
-  cover property (@(posedge i_clk) disable iff (!rst_n) bank_change && loop_state == LOOP_CLOSED);
-  c_commit_active :
-  cover property (@(posedge i_clk) disable iff (!rst_n)
+  c_loop_soft_start : cover property (@(posedge i_clk) disable iff (!rst_n)
+      $rose(loop_state == LOOP_SS));
+  c_loop_closed : cover property (@(posedge i_clk) disable iff (!rst_n)
+      $rose(loop_state == LOOP_CLOSED));
+  c_loop_stop_closed : cover property (@(posedge i_clk) disable iff (!rst_n)
+      $past(loop_state) == LOOP_CLOSED && loop_state == LOOP_OFF);
+  c_ss_skip : cover property (@(posedge i_clk) disable iff (!rst_n) duty_valid && ss_skip);
+  c_sample_drop : cover property (@(posedge i_clk) disable iff (!rst_n)
+      drop_count != $past(drop_count) && drop_count != '0);
+  c_droop : cover property (@(posedge i_clk) disable iff (!rst_n) e_valid && droop != '0);
+  c_duty_clamp_high : cover property (@(posedge i_clk) disable iff (!rst_n)
+      $rose(u_comp.u_law.clamp_hi_r));
+  c_duty_clamp_low : cover property (@(posedge i_clk) disable iff (!rst_n)
+      $rose(u_comp.u_law.clamp_lo_r));
+  c_integ_freeze : cover property (@(posedge i_clk) disable iff (!rst_n)
+      loop_state == LOOP_CLOSED && u_comp.u_law.freeze && !u_comp.u_law.fast_after_r);
+  c_fast_entry : cover property (@(posedge i_clk) disable iff (!rst_n) $rose(fast));
+  c_bank_change_closed : cover property (@(posedge i_clk) disable iff (!rst_n)
+      bank_change && loop_state == LOOP_CLOSED);
+  c_commit_active : cover property (@(posedge i_clk) disable iff (!rst_n)
       coef_commit && coef_commit_bank == bank && loop_state == LOOP_CLOSED);
 
   covergroup cg_bank @(posedge i_clk);
@@ -197,16 +195,11 @@ module mrm_cover
   // ---------------------------------------------------------------------------
   // Divider
   // ---------------------------------------------------------------------------
-  c_ff_update :
-  cover property (@(posedge i_clk) disable iff (!rst_n) ff_valid);
-  c_ff_stale :
-  cover property (@(posedge i_clk) disable iff (!rst_n) $rose(ff_stale));
-  c_share_update :
-  cover property (@(posedge i_clk) disable iff (!rst_n) share_valid);
-  c_vin_uv_mid_divide :
-  cover property (@(posedge i_clk) disable iff (!rst_n) $rose(
-      vin_uv
-  ) && u_div.run_ff_r && u_div.div_busy);
+  c_ff_update : cover property (@(posedge i_clk) disable iff (!rst_n) ff_valid);
+  c_ff_stale : cover property (@(posedge i_clk) disable iff (!rst_n) $rose(ff_stale));
+  c_share_update : cover property (@(posedge i_clk) disable iff (!rst_n) share_valid);
+  c_vin_uv_mid_divide : cover property (@(posedge i_clk) disable iff (!rst_n)
+      $rose(vin_uv) && u_div.run_ff && u_div.div_busy);
 
   // ---------------------------------------------------------------------------
   // Phase manager

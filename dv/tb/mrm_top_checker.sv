@@ -48,6 +48,7 @@ module mrm_top_checker
     input ufix_t                                    comp_i,
     input logic        [        15:0]               drop_count,
     input logic                                     drop_clr,
+    input logic                                     ss_timeout,
     input logic                                     coef_commit,
     input bank_t                                    coef_commit_bank,
     // Divider
@@ -56,7 +57,11 @@ module mrm_top_checker
     input logic                                     ff_stale,
     input logic                                     share_valid,
     input share_t                                   share,
+    input logic                                     rv_valid,
+    input rv_t                                      rv,
+    input logic                                     rv_ok,
     // Phase manager
+    input logic        [     NPH-1:0][         2:0] phase_state,
     input logic        [     NPH-1:0]               switching,
     input logic        [     NPH-1:0][PH_IDX_W-1:0] slot,
     input logic        [PH_CNT_W-1:0]               n_switching,
@@ -71,7 +76,9 @@ module mrm_top_checker
     input logic        [     NPH-1:0]               period_start,
     input logic                                     wrap,
     input logic        [     NPH-1:0]               truncate,
+    input logic        [     NPH-1:0]               truncated,
     input logic        [     NPH-1:0]               oc_hold,
+    input logic                                     trunc_flag,
     input logic        [     NPH-1:0]               drive_ok,
     input logic        [     NPH-1:0]               force_low,
     input logic                                     rail_run,
@@ -87,6 +94,8 @@ module mrm_top_checker
   localparam int NCAND = 4;
   localparam int S24_MAX = 8388607;
   localparam int S24_MIN = -8388608;
+  localparam longint P_MAX = 64'sd2147483647;
+  localparam longint P_MIN = -64'sd2147483648;
   localparam int Q22_ONE = 4194304;
 
   // ---------------------------------------------------------------------------
@@ -130,35 +139,51 @@ module mrm_top_checker
     int     ss_skip;
     int     closed;
     int     aborted;
+    longint stop_cycle;
+    int     duty_min;
+    int     duty_max;
   } update_t;
 
-  update_t            update_q       [$];
-  update_t            e_q            [$];
-  longint             verr_port_q    [$];
-  int                 verr_data_q    [$];
+  update_t                 update_q           [$];
+  update_t                 e_q                [$];
+  longint                  verr_port_q        [$];
+  int                      verr_data_q        [$];
 
-  logic    [8*32-1:0] comp_cfg_r;
-  bank_t              bank_r;
-  logic               rail_run_r;
-  logic               ff_stale_r;
-  logic               fast_model_r;
-  longint             fast_due_r;
-  int                 facc_r;
-  int                 drops_exp_r;
-  longint             droop_due_r;
-  int                 droop_exp_r;
-  int                 duty_prev_u_r;
-  int                 duty_prev_i_r;
-  logic               duty_prev_ok_r;
-  logic               head_closed_r;
-  logic               lat_pending_r;
-  int                 lat_age_r;
+  logic        [13*32-1:0] comp_cfg_r;
+  bank_t                   bank_r;
+  logic                    rail_run_r;
+  logic                    rv_ok_r;
+  logic                    ff_stale_r;
+  logic                    fast_model_r;
+  longint                  fast_due_r;
+  int                      facc_r;
+  int                      drops_exp_r;
+  longint                  droop_due_r;
+  int                      droop_exp_r;
+  int                      duty_prev_u_r;
+  int                      duty_prev_i_r;
+  logic                    duty_prev_ok_r;
+  logic                    head_closed_r;
+  int                      head_duty_min_r;
+  int                      head_duty_max_r;
+  longint                  timeout_due_r;
+  int unsigned             timeout_pulses = 0;
+  longint                  trunc_due_r;
+  logic                    trunc_exp_r;
+  int unsigned             trunc_checked = 0;
+  logic                    lat_pending_r;
+  int                      lat_age_r;
 
-  function automatic logic [8*32-1:0] comp_cfg_word();
+  function automatic logic [13*32-1:0] comp_cfg_word();
     return {
       32'(cfg.duty_min),
       32'(cfg.duty_max),
       32'(cfg.ss_step),
+      32'(cfg.ss_timeout),
+      32'(cfg.vref),
+      32'(cfg.skip_en),
+      32'(cfg.period),
+      32'(cfg.min_on),
       32'(cfg.fp_entry),
       32'(signed'(cfg.fp_exit)),
       32'(cfg.fp_slope),
@@ -168,10 +193,50 @@ module mrm_top_checker
   endfunction
 
   task automatic push_comp_cfg();
-    mrm_ref_comp_cfg(int'(cfg.duty_min), int'(cfg.duty_max), int'(cfg.ss_step), int'(cfg.fp_entry),
-                     int'(signed'(cfg.fp_exit)), int'(cfg.fp_slope), int'(cfg.slope_en),
-                     int'(cfg.fp_max_on), int'(cfg.fp_holdoff));
+    mrm_ref_comp_cfg(int'(cfg.duty_min), int'(cfg.duty_max), int'(cfg.ss_step),
+                     int'(cfg.ss_timeout), int'(cfg.vref), int'(cfg.skip_en), int'(cfg.period),
+                     int'(cfg.min_on), int'(cfg.fp_entry), int'(signed'(cfg.fp_exit)),
+                     int'(cfg.fp_slope), int'(cfg.slope_en), int'(cfg.fp_max_on),
+                     int'(cfg.fp_holdoff));
   endtask
+
+  function automatic bit closed_state(input loop_state_e state);
+    return state == LOOP_CLOSED || state == LOOP_SS_CLOSED;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Truncation run flags of protection and the flag of each accepted sample
+  // ---------------------------------------------------------------------------
+  // A truncation in the cycle of a period start counts for the windows on both
+  // sides of that start, and leaving the switching set wins over a set. T is
+  // set only when every phase ON at full weight is limited.
+  logic [NPH-1:0] trunc_run_r;
+  logic [NPH-1:0] trunc_seen_r;
+  int unsigned    trunc_updates = 0;
+
+  function automatic bit trunc_flag_now();
+    logic [NPH-1:0] on_full;
+    logic [NPH-1:0] limited;
+    for (int p = 0; p < NPH; p++) on_full[p] = phase_state[p] == PH_ON;
+    limited = trunc_run_r | truncated;
+    return on_full != '0 && (on_full & ~limited) == '0;
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (in_reset()) begin
+      trunc_run_r  <= '0;
+      trunc_seen_r <= '0;
+    end else begin
+      for (int p = 0; p < NPH; p++) begin
+        logic seen;
+        seen = trunc_seen_r[p] || truncated[p];
+        if (!switching[p]) trunc_run_r[p] <= 1'b0;
+        else if (truncated[p]) trunc_run_r[p] <= 1'b1;
+        else if (period_start[p] && !seen) trunc_run_r[p] <= 1'b0;
+        trunc_seen_r[p] <= period_start[p] ? truncated[p] : seen;
+      end
+    end
+  end
 
   always @(posedge i_clk) bank_r <= bank;
 
@@ -193,6 +258,7 @@ module mrm_top_checker
       verr_port_q.delete();
       verr_data_q.delete();
       rail_run_r     <= 1'b0;
+      rv_ok_r        <= 1'b0;
       ff_stale_r     <= 1'b1;
       fast_model_r   <= 1'b0;
       fast_due_r     <= -1;
@@ -201,12 +267,20 @@ module mrm_top_checker
       droop_due_r    <= -1;
       duty_prev_ok_r <= 1'b0;
       head_closed_r  <= 1'b0;
+      timeout_due_r  <= -1;
+      trunc_due_r    <= -1;
       lat_pending_r  <= 1'b0;
       lat_age_r      <= 0;
     end else begin
       if (comp_cfg_word() != comp_cfg_r) begin
         push_comp_cfg();
         comp_cfg_r <= comp_cfg_word();
+      end
+
+      // Reciprocal: its valid counts in this cycle, a new RV from the next
+      if (rv_valid || rv_ok != rv_ok_r) begin
+        mrm_ref_comp_rv(c, int'(rv_valid), int'(rv), int'(rv_ok));
+        rv_ok_r <= rv_ok;
       end
 
       // Error sample, one cycle after the port strobe
@@ -238,8 +312,10 @@ module mrm_top_checker
 
         check(int'(drop_count) == drops_exp_r, $sformatf(
               "DROP_COUNT %0d, expected %0d", drop_count, drops_exp_r));
-        accepted = mrm_ref_comp_sample(c, int'(err_raw), int'(err_filt), int'(phases_ready));
+        accepted = mrm_ref_comp_sample(c, int'(err_raw), int'(err_filt), int'(phases_ready),
+                                       int'(trunc_flag_now()));
         if (accepted != 0) begin
+          if (trunc_flag_now()) trunc_updates++;
           upd.port_cycle = port_cycle;
           upd.duty       = int'(mrm_ref_comp_get("duty"));
           upd.e          = int'(mrm_ref_comp_get("e"));
@@ -250,14 +326,16 @@ module mrm_top_checker
           upd.ss_skip    = int'(mrm_ref_comp_get("ss_skip"));
           upd.closed     = (loop_state_e'(last_state) == LOOP_CLOSED) ? 1 : 0;
           upd.aborted    = 0;
-          last_state     = upd.state;
+          upd.stop_cycle = -1;
+          upd.duty_min   = int'(cfg.duty_min);
+          upd.duty_max   = int'(cfg.duty_max);
+          if (mrm_ref_comp_get("ss_timeout") != 0) timeout_due_r <= c + 1;
+          trunc_due_r <= c + 1;
+          trunc_exp_r <= trunc_flag_now();
+          last_state = upd.state;
           update_q.push_back(upd);
           e_q.push_back(upd);
-          if (mrm_ref_comp_get(
-                  "p"
-              ) == longint'(S24_MAX) || mrm_ref_comp_get(
-                  "p"
-              ) == longint'(S24_MIN))
+          if (mrm_ref_comp_get("p") == longint'(P_MAX) || mrm_ref_comp_get("p") == longint'(P_MIN))
             p_sat_hits++;
           if (upd.fast != 0 && !fast_model_r) begin
             fast_rises++;
@@ -277,12 +355,18 @@ module mrm_top_checker
         verr_data_q.push_back(int'(i_verr_data));
       end
 
+      // An update shows its change of state with its duty, before any request of this cycle
+      if (duty_valid) mrm_ref_comp_duty(c);
+
       // Rail, feedforward, total current, bank and commit events
       if (rail_run != rail_run_r) begin
         mrm_ref_comp_rail(c, int'(rail_run));
         rail_run_r <= rail_run;
         if (!rail_run) begin
-          foreach (update_q[k]) update_q[k].aborted = 1;
+          foreach (update_q[k]) begin
+            update_q[k].aborted    = 1;
+            update_q[k].stop_cycle = c;
+          end
           foreach (e_q[k]) e_q[k].aborted = 1;
           fast_model_r <= 1'b0;
           fast_due_r   <= -1;
@@ -298,7 +382,7 @@ module mrm_top_checker
         droop_exp_r <= mrm_ref_droop(int'(itot), int'(cfg.rll), int'(cfg.ll_en));
         droop_due_r <= c + LAT_DROOP + SAMPLE_SPACING + 16 + LAT_DUTY_MAX;
       end
-      if (bank_change || (bank != bank_r && loop_state != LOOP_CLOSED)) begin
+      if (bank_change || (bank != bank_r && !closed_state(loop_state))) begin
         mrm_ref_comp_bank(c, int'(bank));
         bank_events++;
       end
@@ -319,6 +403,20 @@ module mrm_top_checker
           check(0, $sformatf("droop %0d, model %0d", int'(droop), droop_exp_r));
           droop_due_r <= -1;
         end
+      end
+
+      // Soft-start timeout pulse in the cycle after the accept
+      if (ss_timeout) timeout_pulses++;
+      if (ss_timeout || c == timeout_due_r) begin
+        check(ss_timeout == (c == timeout_due_r), $sformatf(
+              "o_ss_timeout %0b, model %0b", ss_timeout, c == timeout_due_r));
+      end
+
+      // Truncation flag of protection, registered in the accept cycle
+      if (c == trunc_due_r) begin
+        check(trunc_flag == trunc_exp_r, $sformatf(
+              "truncation flag %0b, model %0b", trunc_flag, trunc_exp_r));
+        trunc_checked++;
       end
 
       // Loop error
@@ -350,6 +448,16 @@ module mrm_top_checker
           // while it was in flight, because the loop leaves OFF in the cycle after
           // the rail runs
           state_exp = (upd.state == int'(LOOP_OFF) && rail_run_r) ? int'(LOOP_WAIT) : upd.state;
+          // A rail stop from the accept cycle to two cycles before the duty gives D = 0
+          if (upd.aborted != 0) begin
+            updates_checked++;
+            if (upd.stop_cycle >= upd.port_cycle + 1 && upd.stop_cycle <= c - 2)
+              check(int'(duty) == 0, $sformatf("duty %0d after a rail stop, expected 0", int'(duty)
+                    ));
+            else
+              check(int'(duty) == upd.duty, $sformatf(
+                    "duty %0d at a rail stop, model %0d", int'(duty), upd.duty));
+          end
           if (upd.aborted == 0) begin
             updates_checked++;
             check(int'(duty) == upd.duty, $sformatf(
@@ -381,9 +489,11 @@ module mrm_top_checker
         upd = e_q.pop_front();
         if (upd.aborted == 0) check(0, "accepted sample without o_e_valid");
       end
-      lat_pending_r <= update_q.size() > 0;
-      lat_age_r     <= (update_q.size() > 0) ? int'(c + 1 - update_q[0].port_cycle) : 0;
-      head_closed_r <= (update_q.size() > 0) ? update_q[0].closed != 0 : 1'b0;
+      lat_pending_r   <= update_q.size() > 0;
+      lat_age_r       <= (update_q.size() > 0) ? int'(c + 1 - update_q[0].port_cycle) : 0;
+      head_closed_r   <= (update_q.size() > 0) ? update_q[0].closed != 0 : 1'b0;
+      head_duty_min_r <= (update_q.size() > 0) ? update_q[0].duty_min : 0;
+      head_duty_max_r <= (update_q.size() > 0) ? update_q[0].duty_max : 0;
     end
   end
 
@@ -584,7 +694,8 @@ module mrm_top_checker
   always @(posedge i_clk) begin
     if (!in_reset()) begin
       if (fast_due_now && fast) pass_n(1);
-      if (duty_closed_now && duty >= cfg.duty_min && duty <= cfg.duty_max) pass_n(1);
+      if (duty_closed_now && int'(duty) >= head_duty_min_r && int'(duty) <= head_duty_max_r)
+        pass_n(1);
       if (duty_valid && !u_wrapped && !i_wrapped) pass_n(1);
     end
   end
@@ -604,6 +715,15 @@ module mrm_top_checker
     end
   end
 
+  final
+    $display(
+        "checker: %0d updates, truncation flag checked %0d (set %0d), soft-start timeouts %0d",
+        updates_checked,
+        trunc_checked,
+        trunc_updates,
+        timeout_pulses
+    );
+
 `ifndef SYNTHESIS
   a_duty_latency :
   assert property (@(posedge i_clk) disable iff (in_reset()) lat_now |-> lat_age_r <= LAT_DUTY_MAX)
@@ -613,12 +733,13 @@ module mrm_top_checker
   assert property (@(posedge i_clk) disable iff (in_reset() || !rail_run) fast_due_now |-> fast)
   else check(0, $sformatf("o_fast low %0d cycles after the tripping strobe", LAT_FAST_MAX));
 
+  // limits of the update's accept cycle
   a_duty_limits :
   assert property (@(posedge i_clk) disable iff (in_reset())
-      duty_closed_now |-> duty >= cfg.duty_min && duty <= cfg.duty_max)
+      duty_closed_now |-> int'(duty) >= head_duty_min_r && int'(duty) <= head_duty_max_r)
   else
-    check(0, $sformatf("closed-loop duty %0d outside [%0d, %0d]", duty, cfg.duty_min, cfg.duty_max
-          ));
+    check(0, $sformatf(
+          "closed-loop duty %0d outside [%0d, %0d]", duty, head_duty_min_r, head_duty_max_r));
 
   a_no_wrap :
   assert property (@(posedge i_clk) disable iff (in_reset())

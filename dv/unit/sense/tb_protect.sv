@@ -29,6 +29,7 @@ module tb_protect;
   localparam int R_UV = 1;
   localparam int R_VIN_UV = 2;
   localparam int R_NONE = 3;
+  localparam int R_SS_TIMEOUT = 4;
 
   // ---------------------------------------------------------------------------
   // Design under test
@@ -48,6 +49,11 @@ module tb_protect;
   loop_state_e            loop_state;
   logic         [NPH-1:0] period_start;
   logic         [NPH-1:0] truncated;
+  logic         [NPH-1:0] switching;
+  logic         [NPH-1:0] phase_on;
+  logic                   accept;
+  logic                   trunc_flag;
+  logic                   ss_timeout;
   logic         [NPH-1:0] evt_wake_timeout;
   logic         [NPH-1:0] evt_ready_stuck;
   logic         [NPH-1:0] evt_ready_lost;
@@ -80,6 +86,11 @@ module tb_protect;
       .i_loop_state      (loop_state),
       .i_period_start    (period_start),
       .i_truncated       (truncated),
+      .i_switching       (switching),
+      .i_phase_on        (phase_on),
+      .i_accept          (accept),
+      .o_trunc_flag      (trunc_flag),
+      .i_ss_timeout      (ss_timeout),
       .i_evt_wake_timeout(evt_wake_timeout),
       .i_evt_ready_stuck (evt_ready_stuck),
       .i_evt_ready_lost  (evt_ready_lost),
@@ -112,15 +123,21 @@ module tb_protect;
   int               failed;
 
   bit     [NPH-1:0] m_oc;
-  int               m_run           [NPH];
+  int               m_run              [NPH];
   bit     [NPH-1:0] m_seen;
-  bit     [    4:0] m_phase         [NPH];
+  bit     [    4:0] m_phase            [NPH];
   int               m_ov_run;
   int               m_uv_run;
   bit               m_above;
   bit               m_vin_uv;
-  bit     [    3:0] m_rail;
+  bit     [    4:0] m_rail;
   bit               m_trip;
+  bit     [NPH-1:0] m_trunc_run;
+  bit               m_trunc_flag;
+  bit               m_prebias_seen;
+  int               m_prebias;
+  int               seen_trunc_flag;
+  int               seen_prebias_hold;
 
   int               oc_latency_max;
   int               seen_oc_latch;
@@ -128,6 +145,7 @@ module tb_protect;
   int               seen_uv_latch;
   int               seen_vin_latch;
   int               seen_none_latch;
+  int               seen_timeout_latch;
   int               seen_force_low;
   int               seen_set_wins;
   int               choice;
@@ -142,14 +160,18 @@ module tb_protect;
   endfunction
 
   function automatic void model_reset();
-    m_oc     = '0;
-    m_seen   = '0;
-    m_ov_run = 0;
-    m_uv_run = 0;
-    m_above  = 1'b0;
-    m_vin_uv = 1'b1;
-    m_rail   = '0;
-    m_trip   = 1'b0;
+    m_oc           = '0;
+    m_seen         = '0;
+    m_ov_run       = 0;
+    m_uv_run       = 0;
+    m_above        = 1'b0;
+    m_vin_uv       = 1'b1;
+    m_rail         = '0;
+    m_trip         = 1'b0;
+    m_trunc_run    = '0;
+    m_trunc_flag   = 1'b0;
+    m_prebias_seen = 1'b0;
+    m_prebias      = 0;
     for (int p = 0; p < NPH; p++) begin
       m_run[p]   = 0;
       m_phase[p] = '0;
@@ -194,17 +216,21 @@ module tb_protect;
     check(rail_run == m_rail_run(), $sformatf("rail run %b, expected %b", rail_run, m_rail_run()));
     check(drive_ok == exp_drive, $sformatf("drive ok %b, expected %b", drive_ok, exp_drive));
     check(force_low == exp_force, $sformatf("force low %b, expected %b", force_low, exp_force));
+    check(trunc_flag == m_trunc_flag, $sformatf(
+          "truncation flag %b, expected %b", trunc_flag, m_trunc_flag));
     if (force_low != '0) seen_force_low++;
   endfunction
 
   // State after the clock edge that ends the present cycle
   function automatic void model_step();
     bit [NPH-1:0] old_usable;
-    bit [    3:0] rail_cond;
-    bit [    3:0] rail_set;
+    bit [    4:0] rail_cond;
+    bit [    4:0] rail_set;
+    bit [NPH-1:0] limited;
     bit [    4:0] phase_set;
     bit           err_above;
     bit           err_below;
+    int           ov_limit;
 
     if (!rst_n) begin
       model_reset();
@@ -212,6 +238,16 @@ module tb_protect;
     end
 
     old_usable = m_usable();
+
+    // Truncation runs and the flag of an accepted sample, from the state before this edge
+    limited = m_trunc_run | truncated;
+    if (accept) m_trunc_flag = (phase_on != '0) && ((phase_on & ~limited) == '0);
+    for (int p = 0; p < NPH; p++) begin
+      if (!switching[p]) m_trunc_run[p] = 1'b0;
+      else if (truncated[p]) m_trunc_run[p] = 1'b1;
+      else if (period_start[p] && !m_seen[p]) m_trunc_run[p] = 1'b0;
+    end
+    if (accept && m_trunc_flag) seen_trunc_flag++;
 
     // Overcurrent and consecutive truncated periods
     for (int p = 0; p < NPH; p++) begin
@@ -241,26 +277,45 @@ module tb_protect;
     end
 
     // Error sample runs
+    // Outside CLOSED the OV threshold is min(max(OV_TH, e0 + 20), 510), with e0
+    // the first sample after the loop leaves OFF
+    if (loop_state == LOOP_OFF) m_prebias_seen = 1'b0;
+    if (err_valid && loop_state != LOOP_OFF && !m_prebias_seen) begin
+      m_prebias_seen = 1'b1;
+      m_prebias      = int'(err_raw) + 20;
+      if (m_prebias < int'(cfg.ov_th)) m_prebias = int'(cfg.ov_th);
+      if (m_prebias > 510) m_prebias = 510;
+    end
+    ov_limit = (loop_state == LOOP_CLOSED) ? int'(cfg.ov_th) : m_prebias;
+
     if (err_valid) begin
-      err_above = $signed(err_raw) > $signed(cfg.ov_th);
+      err_above = int'(err_raw) > ov_limit;
+      if (err_above && loop_state != LOOP_CLOSED && int'(err_raw) <= int'(cfg.ov_th) + 20 &&
+          ov_limit > int'(cfg.ov_th))
+        seen_prebias_hold++;
+      if (!err_above && loop_state != LOOP_CLOSED && int'(err_raw) > int'(cfg.ov_th))
+        seen_prebias_hold++;
+      if (loop_state == LOOP_OFF) err_above = 1'b0;
       err_below = $signed(err_raw) < $signed(cfg.uv_th);
       m_ov_run  = err_above ? ((m_ov_run < 255) ? m_ov_run + 1 : 255) : 0;
       m_uv_run  = err_below ? ((m_uv_run < 255) ? m_uv_run + 1 : 255) : 0;
-      m_above   = err_above;
+      m_above   = $signed(err_raw) > $signed(cfg.ov_th);
     end
     if (loop_state != LOOP_CLOSED) m_uv_run = 0;
 
     // Rail causes latch only while the rail is enabled
-    rail_cond[R_OV]     = m_ov_run >= at_least_one(int'(cfg.ov_count));
-    rail_cond[R_UV]     = m_uv_run >= at_least_one(int'(cfg.uv_count));
-    rail_cond[R_VIN_UV] = m_vin_uv;
-    rail_cond[R_NONE]   = old_usable == '0;
-    rail_set            = cfg.rail_en ? rail_cond : '0;
-    m_trip              = (rail_set & ~m_rail) != '0;
+    rail_cond[R_OV]         = m_ov_run >= at_least_one(int'(cfg.ov_count));
+    rail_cond[R_UV]         = m_uv_run >= at_least_one(int'(cfg.uv_count));
+    rail_cond[R_VIN_UV]     = m_vin_uv;
+    rail_cond[R_NONE]       = old_usable == '0;
+    rail_cond[R_SS_TIMEOUT] = ss_timeout;
+    rail_set                = cfg.rail_en ? rail_cond : '0;
+    m_trip                  = (rail_set & ~m_rail) != '0;
     if (rail_set[R_OV] && !m_rail[R_OV]) seen_ov_latch++;
     if (rail_set[R_UV] && !m_rail[R_UV]) seen_uv_latch++;
     if (rail_set[R_VIN_UV] && !m_rail[R_VIN_UV]) seen_vin_latch++;
     if (rail_set[R_NONE] && !m_rail[R_NONE]) seen_none_latch++;
+    if (rail_set[R_SS_TIMEOUT] && !m_rail[R_SS_TIMEOUT]) seen_timeout_latch++;
     m_rail = (m_rail & ~rail_cause_clr) | rail_set;
 
     // Vin undervoltage flag with hysteresis
@@ -286,6 +341,8 @@ module tb_protect;
     vinf_valid       = 1'b0;
     period_start     = '0;
     truncated        = '0;
+    accept           = 1'b0;
+    ss_timeout       = 1'b0;
     evt_wake_timeout = '0;
     evt_ready_stuck  = '0;
     evt_ready_lost   = '0;
@@ -500,6 +557,50 @@ module tb_protect;
     set_rail_en(1'b0);
     rail_up();
 
+    // Outside CLOSED the threshold is 20 above the first sample after OFF
+    loop_state = LOOP_OFF;
+    tick();
+    loop_state = LOOP_WAIT;
+    repeat (6) begin
+      error_sample(300);
+      tick();
+    end
+    check(!rail_cause[R_OV], "OV latched at the pre-bias level in WAIT");
+    loop_state = LOOP_SS;
+    error_sample(320);
+    tick();
+    loop_state = LOOP_SS_CLOSED;
+    repeat (5) begin
+      error_sample(320);
+      tick();
+    end
+    check(!rail_cause[R_OV], "OV latched at the pre-bias level plus 20");
+    repeat (4) begin
+      error_sample(321);
+      tick();
+    end
+    check(rail_cause[R_OV], "OV not latched above the pre-bias level plus 20");
+    set_rail_en(1'b0);
+    loop_state = LOOP_OFF;
+    error_sample(300);
+    tick();
+    rail_up();
+
+    // The soft-start threshold stops at 510, so a clipped sample counts
+    loop_state = LOOP_WAIT;
+    repeat (4) begin
+      error_sample(511);
+      tick();
+    end
+    check(rail_cause[R_OV], "clipped samples did not latch OV in soft start");
+    set_rail_en(1'b0);
+    loop_state = LOOP_OFF;
+    error_sample(300);
+    tick();
+    rail_up();
+
+    loop_state = LOOP_CLOSED;
+
     // OV_COUNT = 4: three samples above, one at the threshold, four above
     for (int n = 0; n < 3; n++) begin
       error_sample(201);
@@ -573,13 +674,15 @@ module tb_protect;
   endtask
 
   // Runs longer than 255 samples saturate their counts and still latch as
-  // soon as the rail is enabled
+  // soon as the rail is enabled. A sample in OFF restarts the OV run, so the
+  // OV run is built with the loop CLOSED, as the UV run is.
   task automatic test_long_runs();
     clear_all();
     set_rail_en(1'b0);
     vin_sample(30400);
     tick();
     cfg.ov_count = 8'd255;
+    loop_state   = LOOP_CLOSED;
     repeat (300) begin
       error_sample(201);
       tick();
@@ -589,6 +692,7 @@ module tb_protect;
     tick();
     check(rail_cause[R_OV] && rail_trip, "OV run of 300 samples did not latch at the rail start");
     set_rail_en(1'b0);
+    loop_state = LOOP_OFF;
     error_sample(0);
     tick();
     clear_all();
@@ -700,11 +804,31 @@ module tb_protect;
       evt_wake_timeout[p] = $urandom_range(0, 2999) == 0;
       evt_ready_stuck[p]  = $urandom_range(0, 2999) == 0;
     end
-    if ($urandom_range(0, 199) == 0) loop_state = loop_state_e'($urandom_range(0, 3));
-    if ($urandom_range(0, 9) == 0) loop_state = LOOP_CLOSED;
+    if ($urandom_range(0, 199) == 0) begin
+      case ($urandom_range(
+          0, 4
+      ))
+        0: loop_state = LOOP_OFF;
+        1: loop_state = LOOP_WAIT;
+        2: loop_state = LOOP_SS;
+        3: loop_state = LOOP_SS_CLOSED;
+        default: loop_state = LOOP_CLOSED;
+      endcase
+    end
+    if ($urandom_range(0, 19) == 0) loop_state = LOOP_CLOSED;
+
+    // Switching set and the compensator's accepted samples
+    for (int p = 0; p < NPH; p++) begin
+      if ($urandom_range(0, 299) == 0) switching[p] = !switching[p];
+    end
+    accept = $urandom_range(0, 23) == 0;
+    for (int p = 0; p < NPH; p++) begin
+      if ($urandom_range(0, 399) == 0) phase_on[p] = !phase_on[p];
+    end
+    ss_timeout = $urandom_range(0, 1999) == 0;
 
     // Software: clears, rail enable, and the trip clearing RAIL_EN
-    if ($urandom_range(0, 79) == 0) rail_cause_clr = 4'($urandom());
+    if ($urandom_range(0, 79) == 0) rail_cause_clr = 5'($urandom());
     for (int p = 0; p < NPH; p++) begin
       if ($urandom_range(0, 199) == 0) phase_cause_clr[p] = 5'($urandom());
     end
@@ -742,36 +866,43 @@ module tb_protect;
   // Test sequence
   // ---------------------------------------------------------------------------
   initial begin
-    passed          = 0;
-    failed          = 0;
-    cycle           = 0;
-    oc_latency_max  = 0;
-    seen_oc_latch   = 0;
-    seen_ov_latch   = 0;
-    seen_uv_latch   = 0;
-    seen_vin_latch  = 0;
-    seen_none_latch = 0;
-    seen_force_low  = 0;
-    seen_set_wins   = 0;
+    passed             = 0;
+    failed             = 0;
+    cycle              = 0;
+    oc_latency_max     = 0;
+    seen_oc_latch      = 0;
+    seen_ov_latch      = 0;
+    seen_uv_latch      = 0;
+    seen_vin_latch     = 0;
+    seen_none_latch    = 0;
+    seen_timeout_latch = 0;
+    seen_force_low     = 0;
+    seen_set_wins      = 0;
 
     default_config();
-    imon_valid       = '0;
-    imon_data        = '0;
-    err_valid        = 1'b0;
-    err_raw          = '0;
-    vinf_valid       = 1'b0;
-    vinf             = '0;
-    ready_sync       = '0;
-    fault_sync       = '0;
-    phase_en         = '0;
-    loop_state       = LOOP_OFF;
-    period_start     = '0;
-    truncated        = '0;
-    evt_wake_timeout = '0;
-    evt_ready_stuck  = '0;
-    evt_ready_lost   = '0;
-    rail_cause_clr   = '0;
-    phase_cause_clr  = '0;
+    imon_valid        = '0;
+    imon_data         = '0;
+    err_valid         = 1'b0;
+    err_raw           = '0;
+    vinf_valid        = 1'b0;
+    vinf              = '0;
+    ready_sync        = '0;
+    fault_sync        = '0;
+    phase_en          = '0;
+    loop_state        = LOOP_OFF;
+    period_start      = '0;
+    truncated         = '0;
+    switching         = '1;
+    phase_on          = '1;
+    accept            = 1'b0;
+    ss_timeout        = 1'b0;
+    seen_trunc_flag   = 0;
+    seen_prebias_hold = 0;
+    evt_wake_timeout  = '0;
+    evt_ready_stuck   = '0;
+    evt_ready_lost    = '0;
+    rail_cause_clr    = '0;
+    phase_cause_clr   = '0;
     model_reset();
 
     @(negedge clk);
@@ -793,11 +924,15 @@ module tb_protect;
     check(seen_oc_latch > 0 && seen_ov_latch > 0 && seen_uv_latch > 0,
           "voltage or OC causes never latched");
     check(seen_vin_latch > 0 && seen_none_latch > 0, "Vin or no-phase causes never latched");
+    check(seen_timeout_latch > 0, "soft-start timeout never latched");
     check(seen_force_low > 0 && seen_set_wins > 0, "force low or set-wins never seen");
+    check(seen_trunc_flag > 0 && seen_prebias_hold > 0,
+          "truncation flag or the soft-start OV threshold never seen");
 
-    $display("worst overcurrent latency %0d, latches OC %0d OV %0d UV %0d VIN %0d NONE %0d",
-             oc_latency_max, seen_oc_latch, seen_ov_latch, seen_uv_latch, seen_vin_latch,
-             seen_none_latch);
+    $display(
+        "worst overcurrent latency %0d, latches OC %0d OV %0d UV %0d VIN %0d NONE %0d SS_TIMEOUT %0d",
+        oc_latency_max, seen_oc_latch, seen_ov_latch, seen_uv_latch, seen_vin_latch,
+        seen_none_latch, seen_timeout_latch);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_protect failed");
     $finish;
