@@ -46,8 +46,22 @@ module mrm_hint_queue
 );
 
   localparam int DEPTH = HINT_DEPTH;
+  localparam int HIGH_W = TIME_W - LEAD_W;
 
   typedef logic [DEPTH-1:0] vec_t;
+
+  // A time difference is kept in two parts and the borrow between them, so
+  // that no carry chain runs over the whole time base in one cycle. Its value
+  // is {high - borrow, low}.
+  typedef struct packed {
+    logic [HIGH_W-1:0] high;
+    logic              borrow;
+  } upper_t;
+
+  typedef struct packed {
+    upper_t            upper;
+    logic [LEAD_W-1:0] low;
+  } diff_t;
 
   // ---------------------------------------------------------------------------
   // Entry state
@@ -62,8 +76,8 @@ module mrm_hint_queue
     logic [NPH-1:0] ranks;
     time_t          ts;
     time_t          fin;
-    time_t          delta;
-    time_t          left;
+    diff_t          delta;
+    diff_t          left;
     logic           due;
     logic           reach;
     logic           over;
@@ -119,19 +133,45 @@ module mrm_hint_queue
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Time differences and flags
+  // Time differences
   // ---------------------------------------------------------------------------
-  time_t             delta_now [DEPTH];
-  time_t             left_now  [DEPTH];
-  time_t             ins_delta;
-  time_t             ins_left;
+  function automatic diff_t difference(input time_t later, input time_t earlier);
+    diff_t            result;
+    logic  [LEAD_W:0] low;
+    low                 = {1'b0, later[LEAD_W-1:0]} - {1'b0, earlier[LEAD_W-1:0]};
+    result.low          = low[LEAD_W-1:0];
+    result.upper.borrow = low[LEAD_W];
+    result.upper.high   = later[TIME_W-1:LEAD_W] - earlier[TIME_W-1:LEAD_W];
+    return result;
+  endfunction
+
+  // Sign and zero of the upper part need no subtraction of the borrow
+  function automatic logic is_negative(input upper_t upper);
+    return upper.high[HIGH_W-1] ^ (upper.borrow && upper.high[HIGH_W-2:0] == '0);
+  endfunction
+
+  function automatic logic is_near(input upper_t upper);
+    return upper.high == HIGH_W'(upper.borrow);
+  endfunction
+
+  function automatic logic is_zero(input diff_t diff);
+    return is_near(diff.upper) && diff.low == '0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Flags
+  // ---------------------------------------------------------------------------
+  diff_t             delta_now [DEPTH];
+  diff_t             left_now  [DEPTH];
+  diff_t             ins_delta;
+  diff_t             ins_left;
   logic  [DEPTH-1:0] due_now;
   logic  [DEPTH-1:0] reach_now;
   logic  [DEPTH-1:0] over_now;
   logic  [  NPH-1:0] pre_now   [DEPTH];
 
-  assign ins_delta = i_ins_ts - i_time;
-  assign ins_left  = i_ins_end - i_time;
+  assign ins_delta = difference(i_ins_ts, i_time);
+  assign ins_left  = difference(i_ins_end, i_time);
 
   // A difference below 2^LEAD_W is compared on its low bits only
   always_comb begin
@@ -139,14 +179,14 @@ module mrm_hint_queue
       logic              negative;
       logic              near;
       logic [LEAD_W-1:0] low;
-      delta_now[i] = entry_r[i].ts - i_time;
-      left_now[i]  = entry_r[i].fin - i_time;
-      negative     = entry_r[i].delta[TIME_W-1];
-      near         = ~|entry_r[i].delta[TIME_W-1:LEAD_W];
-      low          = entry_r[i].delta[LEAD_W-1:0];
+      delta_now[i] = difference(entry_r[i].ts, i_time);
+      left_now[i]  = difference(entry_r[i].fin, i_time);
+      negative     = is_negative(entry_r[i].delta.upper);
+      near         = is_near(entry_r[i].delta.upper);
+      low          = entry_r[i].delta.low;
       due_now[i]   = negative || (near && low <= i_lead_max);
-      reach_now[i] = negative || (entry_r[i].delta == '0);
-      over_now[i]  = entry_r[i].left[TIME_W-1] || (entry_r[i].left == '0);
+      reach_now[i] = negative || is_zero(entry_r[i].delta);
+      over_now[i]  = is_negative(entry_r[i].left.upper) || is_zero(entry_r[i].left);
       for (int r = 0; r < NPH; r++) begin
         pre_now[i][r] = negative || (near && low < i_lead[r]);
       end
@@ -442,12 +482,24 @@ module mrm_hint_queue
   a_hit_onehot :
   assert property ($onehot0(hit_r));
 
+  function automatic time_t joined(input diff_t diff);
+    return {diff.upper.high - HIGH_W'(diff.upper.borrow), diff.low};
+  endfunction
+
   // Table order and contents
   for (genvar i = 0; i < DEPTH; i++) begin : g_entry_check
     a_done_fired :
     assert property (entry_r[i].done |-> entry_r[i].fired && entry_r[i].valid);
     a_ranks_set :
     assert property (entry_r[i].valid |-> entry_r[i].ranks[0]);
+    time_t delta_joined;
+    time_t left_joined;
+    assign delta_joined = joined(entry_r[i].delta);
+    assign left_joined  = joined(entry_r[i].left);
+    a_delta_joined :
+    assert property (valid[i] |-> delta_joined == entry_r[i].ts - $past(i_time));
+    a_left_joined :
+    assert property (valid[i] |-> left_joined == entry_r[i].fin - $past(i_time));
     logic [NPH-1:0] entry_pre;
     assign entry_pre = entry_r[i].pre;
     a_due_pre_kept :

@@ -316,7 +316,10 @@ module fv_hint_queue
   always_comb begin
     flags_ok = 1'b1;
     for (int i = 0; i < DEPTH; i++) begin
-      if (valid[i] && u_dut.entry_r[i].left != fin[i] - time_r) begin
+      time_t left;
+      left = {u_dut.entry_r[i].left.upper.high, u_dut.entry_r[i].left.low};
+      left = left - (time_t'(u_dut.entry_r[i].left.upper.borrow) << LEAD_W);
+      if (valid[i] && left != fin[i] - time_r) begin
         flags_ok = 1'b0;
       end
       if (valid[i] && u_dut.entry_r[i].over && $signed(fin[i] - time_old_r) > 0) begin
