@@ -521,11 +521,14 @@ P = 360, Vin = 12 V and a 20 A to 200 A step at 1 A/ns.
 ==============  ==========================  =====================================================
 Setting         Range                       Reason
 ==============  ==========================  =====================================================
-FP_ENTRY        1280 to 3840 (10 to 30      At 960 and below the error that follows a
+FP_ENTRY        2560 to 3840 (20 to 30      At 960 and below the error that follows a
                 mV), or 0xFFFF for off      fast-path pulse trips it again, and it cycles in
                                             steady state (7 to 11 entries in 40 us at 2, 5 and
-                                            7.5 mV). At 30 mV the undershoot is 33 mV, against
-                                            21 mV at 10 mV
+                                            7.5 mV). 1280 (10 mV) with FP_HOLDOFF 8 cycled at a
+                                            steady 120 A and 240 A at 13.2 V (``top_edge_a_*``,
+                                            ``top_edge_c_*`` before the range was narrowed). At
+                                            30 mV the undershoot is 33 mV, against 26 mV at
+                                            20 mV
 FP_EXIT         0 to FP_ENTRY / 2           A negative value waits for an overshoot and tripped
                                             OV. A value at or above FP_ENTRY leaves at once and
                                             enters again after the holdoff. 0 is safe only with
@@ -534,9 +537,10 @@ FP_MAX_ON       1 to ceil(dI / (N x 11 A))  The late exit leaves FP_MAX_ON as th
                                             180 A step with eight phases, 2 gave 2 mV overshoot,
                                             4 gave 23 mV, and 64 with FP_EXIT = 0 collapsed the
                                             output. With 1 a second entry is needed
-FP_HOLDOFF      8 to 64                     The holdoff must cover the recovery of the voltage
+FP_HOLDOFF      32 to 64                    The holdoff must cover the recovery of the voltage
                                             loop after a pulse. With FP_MAX_ON = 2, 8 and 32 gave
-                                            one entry per step. 64 delays the response to a second
+                                            one entry per step, but 8 let the level trigger cycle
+                                            at a steady load. 64 delays the response to a second
                                             step by 6.4 us
 SLOPE_EN        Set with FP_SLOPE below,    The slope trigger enters one update earlier than the
                 or clear                    level trigger (11 mV undershoot against 26 mV)
@@ -546,6 +550,12 @@ FP_SLOPE        192 to 640 (1.5 to 5 mV     64 trips on noise and cycles. 128 ne
                                             (21 mV undershoot). A ramp of 100 A/us trips none of
                                             these
 ==============  ==========================  =====================================================
+
+The level and slope triggers together (FP_ENTRY 2560, FP_EXIT 640,
+FP_SLOPE 192, FP_HOLDOFF 32) were seen to cycle after a 240 A to 120 A
+release at 13.2 V, with the output held about 30 mV low, because the
+integrator is frozen in every override while it still carries the duty of the
+heavier load. Only one trigger should be enabled at a time.
 
 dI is the largest load step that the fast path must carry, and 11 A is
 (Vin - Vout) / L over one update at 12 V. The fast path is off at reset

@@ -1416,6 +1416,12 @@ module mrm_tests_hint
 
     auto_defaults(25);
     dwell = 7200;
+
+    // Fast-path settings inside the ranges of the Block Specification, section
+    // 5.9, because a 10 mV entry with a one-update holdoff cycles at a steady load
+    tb.u_lib.fp_entry = 20 * MV_E;
+    tb.u_lib.fp_exit  = 5 * MV_E;
+    tb.u_lib.fp_time  = 'h0020_0002;
     auto_start(40.0, 2, ok);
     if (!ok) return;
 
