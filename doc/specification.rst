@@ -362,7 +362,8 @@ target lies below the setpoint). The target holds when T[n] is set or when
 lag exceeds the band ``B = max(16 x tstep, 1024)``, and otherwise moves by
 tstep towards zero without passing it. A target that is already zero stays
 zero. The update is the last closed-ramp update when its tgt is zero, T[n] is
-clear and |e[n]| is at most B. B is at least 8 mV, well inside the UV and OV
+clear and -64 <= e[n] <= B, so that the output is at most one raw ADC code
+above its target when diode emulation is released. B is at least 8 mV, well inside the UV and OV
 thresholds, and wide enough that a bank with a slow integrator, which leaves a
 few millivolts of tracking error in diode emulation, still finishes the ramp.
 
@@ -372,8 +373,9 @@ load. An output that falls faster than the ramp is caught by the loop,
 which builds current so that the output follows the target down.
 
 Outside CLOSED the DPWM uses diode emulation whatever SKIP_EN says. ``o_ss_skip`` is set at each SS_OPEN update whose raw error
-sample is zero or more (Vout at or above Vref), and every other update clears
-it. While it is set the DPWM skips every pulse. This keeps a pre-charged
+sample is zero or more (Vout at or above Vref), and at each SS_CLOSED update
+whose e[n] is zero or less (Vout at or above its target), and every other
+update clears it. While it is set the DPWM skips every pulse. This keeps a pre-charged
 output from being sunk through the low-side switches, and keeps a lightly
 loaded output from overcharging under open-loop duty. An output held above the
 window by another source keeps the loop in SS_OPEN with every pulse skipped.
