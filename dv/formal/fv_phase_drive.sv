@@ -19,6 +19,8 @@ module fv_phase_drive
     input logic         [PH_CNT_W-1:0]               i_hint_need,
     input logic         [PH_CNT_W-1:0]               i_hold_need,
     input loop_state_e                               i_loop_state,
+    input logic                                      i_accept,
+    input logic                                      i_ss_timeout,
     input logic                                      i_fast,
     input logic                                      i_est_valid,
     input itot_t                                     i_est,
@@ -86,6 +88,8 @@ module fv_phase_drive
   logic         [     NPH-1:0]                 usable;
   logic                                        rail_run;
   logic                                        vin_uv;
+  logic         [     NPH-1:0]                 phase_on;
+  logic                                        trunc_flag;
   pwm_e         [     NPH-1:0]                 pwm;
 
   mrm_phase_ctrl u_ctrl (
@@ -121,6 +125,12 @@ module fv_phase_drive
       .o_evt_ready_lost  (evt_ready_lost)
   );
 
+  always_comb begin
+    for (int p = 0; p < NPH; p++) begin
+      phase_on[p] = state[p] == 3'(PH_ON);
+    end
+  end
+
   mrm_protect u_protect (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -137,6 +147,11 @@ module fv_phase_drive
       .i_loop_state      (i_loop_state),
       .i_period_start    (period_start),
       .i_truncated       (truncated),
+      .i_switching       (switching),
+      .i_phase_on        (phase_on),
+      .i_accept          (i_accept),
+      .o_trunc_flag      (trunc_flag),
+      .i_ss_timeout      (i_ss_timeout),
       .i_evt_wake_timeout(evt_wake_timeout),
       .i_evt_ready_stuck (evt_ready_stuck),
       .i_evt_ready_lost  (evt_ready_lost),
@@ -181,6 +196,38 @@ module fv_phase_drive
         .o_period_start    (period_start[p]),
         .o_truncated       (truncated[p])
     );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Input rules
+  // ---------------------------------------------------------------------------
+  // Samples are accepted at least 24 cycles apart, and the soft-start timeout
+  // comes only in the cycle after an accept outside OFF and CLOSED
+  localparam int ACCEPT_GAP = 23;
+  localparam int GAP_W = 5;
+
+  logic [GAP_W-1:0] accept_gap_r;
+  logic             accept_soft_r;
+  logic             loop_state_ok;
+  logic             accept_ok;
+  logic             timeout_ok;
+
+  assign loop_state_ok = i_loop_state inside {LOOP_OFF, LOOP_WAIT, LOOP_SS, LOOP_CLOSED, LOOP_SS_CLOSED};
+  assign accept_ok = !i_accept || (accept_gap_r >= GAP_W'(ACCEPT_GAP));
+  assign timeout_ok = !i_ss_timeout || accept_soft_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      accept_gap_r  <= GAP_W'(ACCEPT_GAP);
+      accept_soft_r <= 1'b0;
+    end else begin
+      if (i_accept) begin
+        accept_gap_r <= '0;
+      end else if (accept_gap_r < GAP_W'(ACCEPT_GAP)) begin
+        accept_gap_r <= accept_gap_r + 1'b1;
+      end
+      accept_soft_r <= i_accept && (i_loop_state != LOOP_OFF) && (i_loop_state != LOOP_CLOSED);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -240,6 +287,9 @@ module fv_phase_drive
     if (init_r) begin
       assume (!i_rst_n);
     end
+    assume (loop_state_ok);
+    assume (accept_ok);
+    assume (timeout_ok);
   end
 
   a_tri_ready :

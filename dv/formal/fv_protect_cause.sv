@@ -21,6 +21,10 @@ module fv_protect_cause
     input loop_state_e            i_loop_state,
     input logic         [NPH-1:0] i_period_start,
     input logic         [NPH-1:0] i_truncated,
+    input logic         [NPH-1:0] i_switching,
+    input logic         [NPH-1:0] i_phase_on,
+    input logic                   i_accept,
+    input logic                   i_ss_timeout,
     input logic         [NPH-1:0] i_evt_wake_timeout,
     input logic         [NPH-1:0] i_evt_ready_stuck,
     input logic         [NPH-1:0] i_evt_ready_lost,
@@ -30,6 +34,10 @@ module fv_protect_cause
 
   localparam int CAUSES = RAIL_CAUSE_W + NPH * PHASE_CAUSE_W;
   localparam int COUNT_W = 8;
+  localparam int ACCEPT_GAP = 23;
+  localparam int GAP_W = 5;
+  localparam int OV_MARGIN = 20;
+  localparam int OV_CEILING = 510;
 
   typedef logic [CAUSES-1:0] cause_vec_t;
 
@@ -43,6 +51,7 @@ module fv_protect_cause
   logic         [NPH-1:0] usable;
   logic                   rail_run;
   logic                   vin_uv;
+  logic                   trunc_flag;
 
   mrm_protect u_dut (
       .i_clk             (i_clk),
@@ -60,6 +69,11 @@ module fv_protect_cause
       .i_loop_state      (i_loop_state),
       .i_period_start    (i_period_start),
       .i_truncated       (i_truncated),
+      .i_switching       (i_switching),
+      .i_phase_on        (i_phase_on),
+      .i_accept          (i_accept),
+      .o_trunc_flag      (trunc_flag),
+      .i_ss_timeout      (i_ss_timeout),
       .i_evt_wake_timeout(i_evt_wake_timeout),
       .i_evt_ready_stuck (i_evt_ready_stuck),
       .i_evt_ready_lost  (i_evt_ready_lost),
@@ -119,6 +133,103 @@ module fv_protect_cause
   end
 
   // ---------------------------------------------------------------------------
+  // Truncation run flags and the flag of each accepted sample
+  // ---------------------------------------------------------------------------
+  logic [NPH-1:0] trunc_run_r;
+  logic [NPH-1:0] trunc_run_nxt;
+  logic           trunc_flag_r;
+  logic           trunc_flag_nxt;
+
+  always_comb begin
+    for (int p = 0; p < NPH; p++) begin
+      trunc_run_nxt[p] = trunc_run_r[p];
+      if (i_period_start[p] && !seen_r[p] && !i_truncated[p]) begin
+        trunc_run_nxt[p] = 1'b0;
+      end
+      if (i_truncated[p]) begin
+        trunc_run_nxt[p] = 1'b1;
+      end
+      if (!i_switching[p]) begin
+        trunc_run_nxt[p] = 1'b0;
+      end
+    end
+
+    trunc_flag_nxt = trunc_flag_r;
+    if (i_accept) begin
+      trunc_flag_nxt = (i_phase_on != '0);
+      for (int p = 0; p < NPH; p++) begin
+        if (i_phase_on[p] && !trunc_run_r[p] && !i_truncated[p]) begin
+          trunc_flag_nxt = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trunc_run_r  <= '0;
+      trunc_flag_r <= 1'b0;
+    end else begin
+      trunc_run_r  <= trunc_run_nxt;
+      trunc_flag_r <= trunc_flag_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Overvoltage run
+  // ---------------------------------------------------------------------------
+  // Outside CLOSED the threshold follows the pre-bias level e0 of the first
+  // sample after OFF, and that first sample is held against it too
+  logic               prebias_r;
+  int                 prebias_th_r;
+  logic [COUNT_W-1:0] ov_run_r;
+  logic [COUNT_W-1:0] ov_run_nxt;
+  int                 ov_th_now;
+  int                 ov_th_first;
+  logic               ov_sample;
+
+  always_comb begin
+    ov_th_first = int'($signed(i_err_raw)) + OV_MARGIN;
+    if (ov_th_first < int'($signed(i_cfg.ov_th))) begin
+      ov_th_first = int'($signed(i_cfg.ov_th));
+    end
+    if (ov_th_first > OV_CEILING) begin
+      ov_th_first = OV_CEILING;
+    end
+
+    ov_th_now = prebias_r ? prebias_th_r : ov_th_first;
+    if (i_loop_state == LOOP_CLOSED) begin
+      ov_th_now = int'($signed(i_cfg.ov_th));
+    end
+    ov_sample  = int'($signed(i_err_raw)) > ov_th_now;
+
+    ov_run_nxt = ov_run_r;
+    if (i_err_valid) begin
+      if (!ov_sample || (i_loop_state == LOOP_OFF)) begin
+        ov_run_nxt = '0;
+      end else if (ov_run_r != '1) begin
+        ov_run_nxt = ov_run_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prebias_r    <= 1'b0;
+      prebias_th_r <= 0;
+      ov_run_r     <= '0;
+    end else begin
+      ov_run_r <= ov_run_nxt;
+      if (i_loop_state == LOOP_OFF) begin
+        prebias_r <= 1'b0;
+      end else if (i_err_valid && !prebias_r) begin
+        prebias_r    <= 1'b1;
+        prebias_th_r <= ov_th_first;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Vin undervoltage flag
   // ---------------------------------------------------------------------------
   logic vin_low_r;
@@ -138,8 +249,7 @@ module fv_protect_cause
   // ---------------------------------------------------------------------------
   // Events, clears and causes as one vector
   // ---------------------------------------------------------------------------
-  // The OV and UV runs are taken from the unit's own sample counters. Their
-  // rules change with the loop states and are not checked here.
+  // The UV run is taken from the unit's own sample counter
   rail_cause_t            rail_event;
   phase_cause_t [NPH-1:0] phase_event;
   logic         [NPH-1:0] usable_spec;
@@ -153,10 +263,11 @@ module fv_protect_cause
       phase_event[p].wake_timeout = i_evt_wake_timeout[p];
       phase_event[p].ready_stuck  = i_evt_ready_stuck[p];
     end
-    rail_event.ov       = u_dut.rail_cond.ov;
-    rail_event.uv       = u_dut.rail_cond.uv;
-    rail_event.vin_uv   = vin_low_r;
-    rail_event.no_phase = (usable_spec == '0);
+    rail_event.ov         = ov_run_nxt >= ((i_cfg.ov_count == '0) ? 8'd1 : i_cfg.ov_count);
+    rail_event.uv         = u_dut.rail_cond.uv;
+    rail_event.vin_uv     = vin_low_r;
+    rail_event.no_phase   = (usable_spec == '0);
+    rail_event.ss_timeout = i_ss_timeout;
     if (!i_cfg.rail_en) begin
       rail_event = '0;
     end
@@ -182,20 +293,54 @@ module fv_protect_cause
   end
 
   // ---------------------------------------------------------------------------
+  // Input rules
+  // ---------------------------------------------------------------------------
+  // Samples are accepted at least 24 cycles apart, and the soft-start timeout
+  // comes only in the cycle after an accept outside OFF and CLOSED
+  logic [GAP_W-1:0] accept_gap_r;
+  logic             accept_soft_r;
+  logic             loop_state_ok;
+  logic             accept_ok;
+  logic             timeout_ok;
+
+  assign loop_state_ok = i_loop_state inside {LOOP_OFF, LOOP_WAIT, LOOP_SS, LOOP_CLOSED, LOOP_SS_CLOSED};
+  assign accept_ok = !i_accept || (accept_gap_r >= GAP_W'(ACCEPT_GAP));
+  assign timeout_ok = !i_ss_timeout || accept_soft_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      accept_gap_r  <= GAP_W'(ACCEPT_GAP);
+      accept_soft_r <= 1'b0;
+    end else begin
+      if (i_accept) begin
+        accept_gap_r <= '0;
+      end else if (accept_gap_r < GAP_W'(ACCEPT_GAP)) begin
+        accept_gap_r <= accept_gap_r + 1'b1;
+      end
+      accept_soft_r <= i_accept && (i_loop_state != LOOP_OFF) && (i_loop_state != LOOP_CLOSED);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
   logic hold_ok;
   logic keep_ok;
   logic latch_ok;
   logic clear_ok;
+  logic trunc_ok;
   logic helper_ok;
 
   assign hold_ok = !run_prev_r || ((cause_r & ~clear_r & ~cause) == '0);
   assign keep_ok = !run_prev_r || ((event_r & clear_r & ~cause) == '0);
   assign latch_ok = !run_prev_r || ((event_r & ~cause) == '0);
   assign clear_ok = !run_prev_r || ((cause & ~((cause_r & ~clear_r) | event_r)) == '0);
+  assign trunc_ok = (trunc_flag == trunc_flag_r);
   assign helper_ok = (usable == usable_spec) && (vin_uv == vin_low_r) &&
-                     (u_dut.trunc_count_r == run_r) && (u_dut.trunc_seen_r == seen_r);
+                     (u_dut.trunc_count_r == run_r) && (u_dut.trunc_seen_r == seen_r) &&
+                     (u_dut.trunc_run_r == trunc_run_r) && (u_dut.ov_count_r == ov_run_r) &&
+                     (u_dut.prebias_seen_r == prebias_r) &&
+                     (!prebias_r || (int'(u_dut.ov_soft_r) == prebias_th_r));
 
 `ifdef FORMAL
   logic init_r = 1'b1;
@@ -208,6 +353,9 @@ module fv_protect_cause
     if (init_r) begin
       assume (!i_rst_n);
     end
+    assume (loop_state_ok);
+    assume (accept_ok);
+    assume (timeout_ok);
   end
 
   a_hold :
@@ -218,6 +366,8 @@ module fv_protect_cause
   assert property (@(posedge i_clk) init_r || latch_ok);
   a_clear :
   assert property (@(posedge i_clk) init_r || clear_ok);
+  a_trunc_flag :
+  assert property (@(posedge i_clk) init_r || trunc_ok);
   a_helper :
   assert property (@(posedge i_clk) init_r || !i_rst_n || helper_ok);
 `else
@@ -225,8 +375,8 @@ module fv_protect_cause
   endclocking
   default disable iff (!i_rst_n);
 
-  int unsigned fails    [     5];
-  int unsigned hits     [     5];
+  int unsigned fails    [     6];
+  int unsigned hits     [     6];
   int unsigned keep_hits[CAUSES];
 
   for (genvar b = 0; b < CAUSES; b++) begin : g_cause
@@ -247,6 +397,9 @@ module fv_protect_cause
   a_helper :
   assert property (helper_ok)
   else fails[4]++;
+  a_trunc_flag :
+  assert property (trunc_ok)
+  else fails[5]++;
 
   // Attempts of each property, for the summary of the run
   always @(posedge i_clk) begin
@@ -256,6 +409,7 @@ module fv_protect_cause
       hits[2] += 32'($countones(event_now));
       hits[3] += 32'($countones(cause & clear & ~event_now));
       hits[4] += 32'(run_r != '0);
+      hits[5] += 32'(i_accept && trunc_flag_nxt);
       for (int b = 0; b < CAUSES; b++) begin
         keep_hits[b] += 32'(event_now[b] && clear[b]);
       end

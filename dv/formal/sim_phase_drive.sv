@@ -9,6 +9,13 @@ module sim_phase_drive;
   localparam int CYCLES = 300_000;
   localparam int NPROP = 4;
   localparam string PROP_NAME[NPROP] = '{"a_tri_ready", "a_tri_drive", "a_rise", "a_rail_run"};
+  localparam loop_state_e LOOP_STATES[5] = '{
+      LOOP_OFF,
+      LOOP_WAIT,
+      LOOP_SS,
+      LOOP_CLOSED,
+      LOOP_SS_CLOSED
+  };
 
   logic                                      clk;
   logic                                      rst_n;
@@ -21,6 +28,8 @@ module sim_phase_drive;
   logic         [PH_CNT_W-1:0]               hint_need;
   logic         [PH_CNT_W-1:0]               hold_need;
   loop_state_e                               loop_state;
+  logic                                      accept;
+  logic                                      ss_timeout;
   logic                                      fast;
   logic                                      est_valid;
   itot_t                                     est;
@@ -58,6 +67,8 @@ module sim_phase_drive;
       .i_hint_need       (hint_need),
       .i_hold_need       (hold_need),
       .i_loop_state      (loop_state),
+      .i_accept          (accept),
+      .i_ss_timeout      (ss_timeout),
       .i_fast            (fast),
       .i_est_valid       (est_valid),
       .i_est             (est),
@@ -126,6 +137,8 @@ module sim_phase_drive;
     hint_need       = '0;
     hold_need       = '0;
     loop_state      = LOOP_CLOSED;
+    accept          = 1'b0;
+    ss_timeout      = 1'b0;
     fast            = 1'b0;
     est_valid       = 1'b0;
     est             = '0;
@@ -174,15 +187,19 @@ module sim_phase_drive;
         position += int'(u_fv.usable[p]);
       end
       usable_count = PH_CNT_W'(position);
-      loop_state   = (($urandom % 5000) == 0) ? loop_state_e'($urandom % 4) : loop_state;
-      fast         = flip(fast, fast ? 20 : 3000);
+      if (($urandom % 5000) == 0) begin
+        loop_state = LOOP_STATES[$urandom%5];
+      end
+      ss_timeout = u_fv.accept_soft_r && (($urandom % 200) == 0);
+      accept     = (u_fv.accept_gap_r >= 5'(u_fv.ACCEPT_GAP)) && (($urandom % 4) == 0);
+      fast       = flip(fast, fast ? 20 : 3000);
 
       // Sense samples, rarely over a limit
-      over         = flip(over, over ? 300 : 30000);
-      err_valid    = ($urandom % 24) == 0;
-      err_raw      = over ? verr_t'(150) : verr_t'($urandom % 64);
-      vinf_valid   = ($urandom % 16) == 0;
-      vinf         = (($urandom % 80000) == 0) ? 16'd900 : 16'd2000;
+      over       = flip(over, over ? 300 : 30000);
+      err_valid  = ($urandom % 24) == 0;
+      err_raw    = over ? verr_t'(150) : verr_t'($urandom % 64);
+      vinf_valid = ($urandom % 16) == 0;
+      vinf       = (($urandom % 80000) == 0) ? 16'd900 : 16'd2000;
       for (int p = 0; p < NPH; p++) begin
         imon_valid[p] = ($urandom % 24) == 0;
         imon_data[p]  = (($urandom % 400) == 0) ? imon_t'(3500) : imon_t'(2048 + $urandom % 512);
@@ -206,9 +223,17 @@ module sim_phase_drive;
       zc            = NPH'($urandom) & NPH'($urandom) & NPH'($urandom);
       @(negedge clk);
     end
-    rst_n = 1'b1;
+    rst_n      = 1'b1;
+    accept     = 1'b0;
+    ss_timeout = 1'b0;
     repeat (20) @(negedge clk);
     report();
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !(u_fv.loop_state_ok && u_fv.accept_ok && u_fv.timeout_ok)) begin
+      $fatal(1, "stimulus breaks an input rule");
+    end
   end
 
   // ---------------------------------------------------------------------------

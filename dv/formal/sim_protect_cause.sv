@@ -7,8 +7,22 @@ module sim_protect_cause;
   import mrm_reg_pkg::*;
 
   localparam int CYCLES = 400_000;
-  localparam int NPROP = 5;
-  localparam string PROP_NAME[NPROP] = '{"a_hold", "a_keep", "a_latch", "a_clear", "a_helper"};
+  localparam int NPROP = 6;
+  localparam string PROP_NAME[NPROP] = '{
+      "a_hold",
+      "a_keep",
+      "a_latch",
+      "a_clear",
+      "a_helper",
+      "a_trunc_flag"
+  };
+  localparam loop_state_e LOOP_STATES[5] = '{
+      LOOP_OFF,
+      LOOP_WAIT,
+      LOOP_SS,
+      LOOP_CLOSED,
+      LOOP_SS_CLOSED
+  };
 
   logic                   clk;
   logic                   rst_n;
@@ -25,6 +39,10 @@ module sim_protect_cause;
   loop_state_e            loop_state;
   logic         [NPH-1:0] period_start;
   logic         [NPH-1:0] truncated;
+  logic         [NPH-1:0] switching;
+  logic         [NPH-1:0] phase_on;
+  logic                   accept;
+  logic                   ss_timeout;
   logic         [NPH-1:0] evt_wake_timeout;
   logic         [NPH-1:0] evt_ready_stuck;
   logic         [NPH-1:0] evt_ready_lost;
@@ -50,6 +68,10 @@ module sim_protect_cause;
       .i_loop_state      (loop_state),
       .i_period_start    (period_start),
       .i_truncated       (truncated),
+      .i_switching       (switching),
+      .i_phase_on        (phase_on),
+      .i_accept          (accept),
+      .i_ss_timeout      (ss_timeout),
       .i_evt_wake_timeout(evt_wake_timeout),
       .i_evt_ready_stuck (evt_ready_stuck),
       .i_evt_ready_lost  (evt_ready_lost),
@@ -104,6 +126,10 @@ module sim_protect_cause;
     loop_state       = LOOP_CLOSED;
     period_start     = '0;
     truncated        = '0;
+    switching        = '1;
+    phase_on         = '0;
+    accept           = 1'b0;
+    ss_timeout       = 1'b0;
     evt_wake_timeout = '0;
     evt_ready_stuck  = '0;
     evt_ready_lost   = '0;
@@ -120,7 +146,9 @@ module sim_protect_cause;
       if (($urandom % 10000) == 0) begin
         cfg.populated = NPH'($urandom);
       end
-      loop_state       = (($urandom % 2000) == 0) ? loop_state_e'($urandom % 4) : loop_state;
+      if (($urandom % 2000) == 0) begin
+        loop_state = LOOP_STATES[$urandom%5];
+      end
 
       // Phase events
       fault_sync       = sparse(3000);
@@ -130,6 +158,8 @@ module sim_protect_cause;
       period_start     = sparse(20);
       truncated        = sparse(30);
       ready_sync       = ~sparse(50);
+      switching        = ~sparse(200);
+      phase_on         = sparse(4);
       phase_en         = NPH'($urandom);
       for (int p = 0; p < NPH; p++) begin
         imon_valid[p] = ($urandom % 24) == 0;
@@ -141,6 +171,14 @@ module sim_protect_cause;
       under = flip(under, under ? 100 : 3000);
       err_valid = ($urandom % 24) == 0;
       err_raw = over ? verr_t'(150) : under ? verr_t'(-250) : verr_t'($signed($urandom % 64) - 32);
+      if (($urandom % 500) == 0) begin
+        err_raw = verr_t'(511);
+      end
+
+      // Accepts at the fastest allowed spacing and slower, and a timeout
+      // after some of the accepts in soft start
+      ss_timeout = u_fv.accept_soft_r && (($urandom % 30) == 0);
+      accept     = (u_fv.accept_gap_r >= 5'(u_fv.ACCEPT_GAP)) && (($urandom % 4) == 0);
       vinf_valid = ($urandom % 16) == 0;
       if (($urandom % 20000) == 0) begin
         vinf = 16'd900;
@@ -161,8 +199,16 @@ module sim_protect_cause;
       @(negedge clk);
     end
     rst_n = 1'b1;
+    accept = 1'b0;
+    ss_timeout = 1'b0;
     repeat (20) @(negedge clk);
     report();
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !(u_fv.loop_state_ok && u_fv.accept_ok && u_fv.timeout_ok)) begin
+      $fatal(1, "stimulus breaks an input rule");
+    end
   end
 
   // ---------------------------------------------------------------------------
