@@ -39,7 +39,7 @@ hint_log_block   ``mrm_hint_sched``      Block size                            k
 phase_drive      ``mrm_phase_ctrl``,     Block size, eight phases              k-induction, 2    7
                  ``mrm_protect``,
                  ``mrm_dpwm_chan``
-protect_cause    ``mrm_protect``         Block size, 40 phase and 4 rail       k-induction, 2    5
+protect_cause    ``mrm_protect``         Block size, 40 phase and 5 rail       k-induction, 2    5
                                          causes
 ===============  ======================  ====================================  ================  ========
 
@@ -231,7 +231,18 @@ top level. The master counter, slots and on-counts of the DPWM, the ranks, the
 load estimate, the loop state, the sense samples, the cause clears and the
 whole configuration are free in every cycle. A drive condition is taken from
 the cycle before the output, because the output comes from a flop. The
-properties are listed below.
+switching set, the ON state and the period starts that protection reads come
+from the phase controller and the channels. The input rules of both
+protection proofs are listed below, and the simulations stop when their
+stimulus breaks one.
+
+* The loop state holds one of its five encodings.
+* A sample is accepted (``i_accept``) only when none was accepted in the 23
+  cycles before (Block Specification, section 5.1).
+* The soft-start timeout comes only in the cycle after an accept in WAIT,
+  SS_OPEN or SS_CLOSED (section 5.5).
+
+The properties are listed below.
 
 ==================  ====================================================================
 Property            Shows
@@ -256,9 +267,10 @@ simulation fails unless some phase is driven under the hold.
 7 Protection Causes
 ===================
 
-The protection proof drives every input of the unit freely, including the
-write-one-to-clear strobes of every cause, and checks the 40 phase causes and
-the 4 rail causes at once. The wrapper derives the event of each cause as the
+The protection proof drives every input of the unit freely under the input
+rules of section 6, including the write-one-to-clear strobes of every cause,
+the switching set and the ON state, and checks the 40 phase causes and the 5
+rail causes at once. The wrapper derives the event of each cause as the
 Block Specification, section 11.2, defines it. The events are listed below.
 
 =================  ====================================================================
@@ -269,9 +281,12 @@ STAGE_FAULT        Synchronized fault line high on a populated phase
 READY_LOST         Report input
 WAKE_TIMEOUT       Report input
 READY_STUCK        Report input
-OV, UV             The run compare of the unit
+OV                 Its own run of samples above the OV threshold of the loop state,
+                   restarted by a sample in OFF, reaching OV_COUNT
+UV                 The run compare of the unit
 VIN_UV             Its own Vin undervoltage flag from VINUV_TH and VINUV_HYST
 NO_PHASE           No populated phase free of latched causes
+SS_TIMEOUT         Timeout input
 =================  ====================================================================
 
 A rail event counts only while RAIL_EN is set. The properties, each over every
@@ -285,7 +300,11 @@ a_keep              A cause whose event comes in the cycle of its clear is set a
 a_latch             A cause is set in the cycle after each of its events
 a_clear             A cause is set only by its event or by being set and not cleared, so a
                     clear without an event clears it
-a_helper            The overcurrent counts, the Vin flag and the usable set match the ones
+a_trunc_flag        The truncation flag equals the one kept by the wrapper from the run
+                    flags and the ON state at each accept (Block Specification, section
+                    5.3)
+a_helper            The overcurrent counts, the truncation run flags, the OV run, the
+                    pre-bias threshold, the Vin flag and the usable set match the ones
                     kept by the wrapper
 ==================  ====================================================================
 
@@ -319,8 +338,9 @@ them free as well.
 
 The event log proof shows that no outcome is lost, dropped or logged twice,
 but not that it comes at T, because a hint may wait in the table for any
-time. The protection proof takes the OV and UV runs from the sample counters
-of the unit and checks how they latch, not the sample rules of section 11.2,
-which follow the loop states. The wrappers of the phase drive and protection
-proofs connect every port of ``mrm_protect`` by name and must take the ports
-that the unit gains.
+time. The protection proof takes the UV run from the sample counter of the
+unit and checks how it latches, not the rule that a sample outside CLOSED
+restarts it. The loop state may change in any cycle, so the OV threshold is
+also proved for orders of states that the compensator never takes. The
+wrappers of the phase drive and protection proofs connect every port of
+``mrm_protect`` by name and must take the ports that the unit gains.

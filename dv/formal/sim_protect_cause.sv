@@ -83,7 +83,9 @@ module sim_protect_cause;
   // Stimulus
   // ---------------------------------------------------------------------------
   // Events and clears are sparse and independent, so that each cause is
-  // often set, held, cleared, and set again in the cycle of its clear.
+  // often set, held, cleared, and set again in the cycle of its clear. OV
+  // samples straddle OV_TH and the pre-bias threshold of a first sample
+  // taken during an OV run.
   function automatic logic flip(input logic level, input int chance);
     return (($urandom % chance) == 0) ? !level : level;
   endfunction
@@ -170,7 +172,10 @@ module sim_protect_cause;
       over = flip(over, over ? 100 : 3000);
       under = flip(under, under ? 100 : 3000);
       err_valid = ($urandom % 24) == 0;
-      err_raw = over ? verr_t'(150) : under ? verr_t'(-250) : verr_t'($signed($urandom % 64) - 32);
+      err_raw = under ? verr_t'(-250) : verr_t'($signed($urandom % 64) - 32);
+      if (over) begin
+        err_raw = (($urandom % 2) == 0) ? verr_t'(99 + $urandom % 4) : verr_t'(115 + $urandom % 12);
+      end
       if (($urandom % 500) == 0) begin
         err_raw = verr_t'(511);
       end
