@@ -36,10 +36,10 @@ hint_queue_t48   ``mrm_hint_queue``      16 entries, 48-bit time base          k
 hint_sched       ``mrm_hint_sched``      Block size                            k-induction, 4    25
 hint_log_small   ``mrm_hint_sched``      4 entries, 4 events, 16-bit time      k-induction, 4    10
 hint_log_block   ``mrm_hint_sched``      Block size                            k-induction, 4    137
-phase_drive      ``mrm_phase_ctrl``,     Block size, eight phases              k-induction, 2    7
+phase_drive      ``mrm_phase_ctrl``,     Block size, eight phases              k-induction, 2    5
                  ``mrm_protect``,
                  ``mrm_dpwm_chan``
-protect_cause    ``mrm_protect``         Block size, 40 phase and 5 rail       k-induction, 2    5
+protect_cause    ``mrm_protect``         Block size, 40 phase and 5 rail       k-induction, 2    3
                                          causes
 ===============  ======================  ====================================  ================  ========
 
