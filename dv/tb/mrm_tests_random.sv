@@ -154,6 +154,7 @@ module mrm_tests_random
     int     need;
     longint push_cycle;
     time_t  push_time;
+    time_t  push_done;
     int     result;
     time_t  stop_time;
     bit     stopped;
@@ -335,8 +336,8 @@ module mrm_tests_random
                 hints[k].result));
           check(!hints[k].stopped || tdiff(hints[k].stop_time, stamp) >= -LOG_SLACK, $sformatf(
                 "tag %0d: outcome %0d logged after its cancel", hints[k].tag, outcome));
-          if (tdiff(hints[k].push_time, hints[k].ts) >= 0) begin
-            // Pushed after T, so judged at once
+          if (tdiff(hints[k].push_done, hints[k].ts) >= 0) begin
+            // Pushed after T, or with T inside the HINT_CMD write, so judged at once
             check(tdiff(stamp, hints[k].push_time) >= 0 && tdiff(stamp, hints[k].push_time) <= 2000,
                   $sformatf(
                   "tag %0d pushed %0d ticks after T: outcome %0d %0d ticks after the push",
@@ -345,6 +346,15 @@ module mrm_tests_random
                   outcome,
                   tdiff(stamp, hints[k].push_time)
                   ));
+
+            // Stored before T or just after it, so the outcome follows the write response
+            if (tdiff(hints[k].push_time, hints[k].ts) < 0)
+              check(tdiff(stamp, hints[k].push_done) <= LOG_SLACK, $sformatf(
+                    "tag %0d with T inside the push: outcome %0d %0d ticks after the write response",
+                    hints[k].tag,
+                    outcome,
+                    tdiff(stamp, hints[k].push_done)
+                    ));
             if (outcome == HEV_ACTED)
               check((all_on & need_mask) == need_mask, $sformatf(
                     "tag %0d: ACTED with ranks ON 0x%02h, needs %0d",
@@ -433,6 +443,7 @@ module mrm_tests_random
     rec.first_time = '0;
     rec.events     = 0;
     tb.u_lib.wr_expect(A_HINT_CMD, data_t'((duration << 16) | (quarters << 6) | tag), 4'hF, resp);
+    rec.push_done  = tnow();
     tb.u_lib.rd(A_HINT_CMD, data);
     check(int'(data[2:0]) == expected, $sformatf(
           "push of tag %0d (T - now %0d, D %0d): result %0d, expected %0d",
