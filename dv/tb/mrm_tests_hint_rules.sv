@@ -390,6 +390,12 @@ module mrm_tests_hint_rules
 
     tb.u_hint.auto_defaults(25);
     tb.u_hint.dwell = ENTRY_DWELL;
+
+    // Fast-path settings inside the ranges of the Block Specification, section
+    // 5.9, because a 10 mV entry cycles at a steady load and blocks every shed
+    tb.u_lib.fp_entry = 20 * 128;
+    tb.u_lib.fp_exit  = 5 * 128;
+    tb.u_lib.fp_time  = 'h0020_0002;
     tb.u_lib.auto_mode = 0;
     tb.u_lib.n_phase = 6;
     tb.u_hint.bring_up(ok);
