@@ -557,7 +557,9 @@ The level and slope triggers together (FP_ENTRY 2560, FP_EXIT 640,
 FP_SLOPE 192, FP_HOLDOFF 32) were seen to cycle after a 240 A to 120 A
 release at 13.2 V, with the output held about 30 mV low, because the
 integrator is frozen in every override while it still carries the duty of the
-heavier load. Only one trigger should be enabled at a time.
+heavier load. Only one trigger should be enabled at a time. FP_ENTRY must also lie above
+the closed-ramp band B of section 5.5 (1504, or 11.75 mV, at the reset VREF
+and SS_STEP), because the loop may enter CLOSED with an error up to B.
 
 dI is the largest load step that the fast path must carry, and 11 A is
 (Vin - Vout) / L over one update at 12 V. The fast path is off at reset
