@@ -402,9 +402,11 @@ static void closed_ramp_update(ref_comp_t *c, int64_t ed, int64_t um, int trunc)
   e      = ref_sat(ed - c->tgt, 18);
   c->out_e = e;
   law(c, e, trunc);
+  c->ss_skip = e <= 0;
 
+  // The ramp ends with the output at most one raw code above its target
   u = c->out_u;
-  if (c->tgt != 0 || trunc || (e < 0 ? -e : e) > ramp_band(c)) {
+  if (c->tgt != 0 || trunc || e < -64 || e > ramp_band(c)) {
     if (c->bank_pending || c->commit_pending) apply_requests(c, 1, e, u, trunc);
     return;
   }

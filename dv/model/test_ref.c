@@ -397,7 +397,7 @@ static void test_comp_positive_handover(void)
   ref_comp_sample(&c, t += 24, 100, 6400, 1, 0);
   check("high target moves", get(&c, "tgt"), -6306);
   check("high e", get(&c, "e"), -94);
-  check("closed ramp skip", get(&c, "ss_skip"), 0);
+  check("closed ramp skip above the target", get(&c, "ss_skip"), 1);
 
   // lag = -6306 + 8000 = 1694 > 1504 holds it
   ref_comp_sample(&c, t += 24, 125, 8000, 1, 0);
@@ -687,10 +687,10 @@ static void test_comp_skip_low(void)
 
 // The last closed-ramp update re-initializes as a bank change does, with
 // ki 4096, b0 4096, a1 -0.5 and g 6144 (Q2.22 scale of the DC gain).
-// At tgt 76 a sample with err_filt 320 moves the target to zero, e = -320:
-// P = rnd(4096 * -320, 4) = -81920, I = -110592000 - 1310720 = -111902720,
-// u = rnd(-111902720 - 1310720, 12) = -27640, Draw 4069.
-// Pdc = rnd(6144 * -320, 4) = -122880, Ir = (-27640 << 12) + 1966080.
+// At tgt 76 a sample with err_filt 64 moves the target to zero, e = -64:
+// P = rnd(4096 * -64, 4) = -16384, I = -110592000 - 262144 = -110854144,
+// u = rnd(-110854144 - 262144, 12) = -27128, Draw 4070.
+// Pdc = rnd(6144 * -64, 4) = -24576, Ir = (-27128 << 12) + 393216.
 static void comp_last_setup(ref_comp_t *c, int skip_en, const ref_coef_t *k)
 {
   ref_coef_t k1 = {4096, 4096, 0, 0, -2097152, 0, 2048};
@@ -712,45 +712,45 @@ static void test_comp_last_reinit(void)
   ref_coef_t k  = {4096, 4096, 0, 0, -2097152, 0, 6144};
   ref_coef_t k2 = {4096, 4096, 0, 0, -2097152, 0, 1024};
 
-  // SKIP_EN set: u' = u, I' = Ir = -111247360, P = -1966080 >> 4
+  // SKIP_EN set: u' = u, I' = Ir = -110723072, P = -393216 >> 4
   comp_last_setup(&c, 1, &k);
-  ref_comp_sample(&c, 24, -5, 320, 1, 0);
-  check("last e", get(&c, "e"), -320);
-  check("last P", get(&c, "p"), -81920);
-  check("last u shown", get(&c, "u"), -27640);
-  check("last I shown", get(&c, "i"), -27320);
-  check("last duty", get(&c, "duty"), 4069);
+  ref_comp_sample(&c, 24, 1, 64, 1, 0);
+  check("last e", get(&c, "e"), -64);
+  check("last P", get(&c, "p"), -16384);
+  check("last u shown", get(&c, "u"), -27128);
+  check("last I shown", get(&c, "i"), -27064);
+  check("last duty", get(&c, "duty"), 4070);
   check("last state", get(&c, "state"), REF_LOOP_CLOSED);
   check("last no release", get(&c, "release"), 0);
   check("last reinit", get(&c, "reinit"), 1);
-  check("last reinit I", get(&c, "state_i"), -111247360);
-  check("last reinit P1", get(&c, "state_p1"), -122880);
-  check("last reinit P2", get(&c, "state_p2"), -122880);
-  check("last reinit e1", get(&c, "state_e1"), -320);
-  check("last reinit e2", get(&c, "state_e2"), -320);
-  check("last u after", get(&c, "u_after"), -27640);
+  check("last reinit I", get(&c, "state_i"), -110723072);
+  check("last reinit P1", get(&c, "state_p1"), -24576);
+  check("last reinit P2", get(&c, "state_p2"), -24576);
+  check("last reinit e1", get(&c, "state_e1"), -64);
+  check("last reinit e2", get(&c, "state_e2"), -64);
+  check("last u after", get(&c, "u_after"), -27128);
 
-  // next update, e = -320: P = -81920 - rnd(-2097152 * -122880, 22) = -143360,
-  // I = -111247360 - 1310720, u = rnd(-112558080 - 2293760, 12) = -28040.
-  // Without the re-initialization u would be -28120.
-  ref_comp_sample(&c, 48, -5, 320, 1, 0);
-  check("after last P", get(&c, "p"), -143360);
-  check("after last I", get(&c, "i36"), -112558080);
-  check("after last u", get(&c, "u"), -28040);
+  // next update, e = -64: P = -16384 - rnd(-2097152 * -24576, 22) = -28672,
+  // I = -110723072 - 262144, u = rnd(-110985216 - 458752, 12) = -27208.
+  // Without the re-initialization u would be -27224.
+  ref_comp_sample(&c, 48, 1, 64, 1, 0);
+  check("after last P", get(&c, "p"), -28672);
+  check("after last I", get(&c, "i36"), -110985216);
+  check("after last u", get(&c, "u"), -27208);
 
-  // SKIP_EN clear and um = rnd(320 * 2863312, 16) = 13981 above u: the
-  // release I = (13981 << 12) + (81920 << 4) = 58576896 is replaced by
-  // Ir = (13981 << 12) + 1966080 = 59232256, P = -122880
+  // SKIP_EN clear and um = rnd(64 * 2863312, 16) = 2796 above u: the
+  // release I = (2796 << 12) + (16384 << 4) = 11714560 is replaced by
+  // Ir = (2796 << 12) + 393216 = 11845632, P = -24576
   comp_last_setup(&c, 0, &k);
-  ref_comp_sample(&c, 24, 5, 320, 1, 0);
-  check("release last u shown", get(&c, "u"), -27640);
-  check("release last um", get(&c, "um"), 13981);
+  ref_comp_sample(&c, 24, 1, 64, 1, 0);
+  check("release last u shown", get(&c, "u"), -27128);
+  check("release last um", get(&c, "um"), 2796);
   check("release last", get(&c, "release"), 1);
   check("release last reinit", get(&c, "reinit"), 1);
-  check("release last u after", get(&c, "u_after"), 13981);
-  check("release last I", get(&c, "state_i"), 59232256);
-  check("release last P", get(&c, "state_p1"), -122880);
-  check("release last P2", get(&c, "state_p2"), -122880);
+  check("release last u after", get(&c, "u_after"), 2796);
+  check("release last I", get(&c, "state_i"), 11845632);
+  check("release last P", get(&c, "state_p1"), -24576);
+  check("release last P2", get(&c, "state_p2"), -24576);
 
   // a low last update keeps I at least I[n]: I0 = -2341000 << 12, e = 320,
   // I = I0 + 1310720 = -9587425280, u = rnd(I + (81920 << 4), 12) = -2340360,
@@ -768,33 +768,33 @@ static void test_comp_last_reinit(void)
   check("low last P", get(&c, "state_p1"), 81920);
 
   // a bank change judged in SS_CLOSED meets the last update: one
-  // re-initialization with g 2048 of bank 1 (loaded while OFF), Pdc = -40960,
-  // Ir = (-27640 << 12) + 655360 = -112558080
+  // re-initialization with g 2048 of bank 1 (loaded while OFF), Pdc = -8192,
+  // Ir = (-27128 << 12) + 131072 = -110985216
   comp_last_setup(&c, 1, &k);
   ref_comp_bank(&c, 10, 1);
   check("bank waits for the boundary", get(&c, "bank"), 0);
-  ref_comp_sample(&c, 24, -5, 320, 1, 0);
-  check("bank last u shown", get(&c, "u"), -27640);
+  ref_comp_sample(&c, 24, 1, 64, 1, 0);
+  check("bank last u shown", get(&c, "u"), -27128);
   check("bank last bank", get(&c, "bank"), 1);
   check("bank last state", get(&c, "state"), REF_LOOP_CLOSED);
-  check("bank last I", get(&c, "state_i"), -112558080);
-  check("bank last P", get(&c, "state_p1"), -40960);
+  check("bank last I", get(&c, "state_i"), -110985216);
+  check("bank last P", get(&c, "state_p1"), -8192);
   check("bank last pending", get(&c, "bank_pending"), 0);
 
   // and with a commit to the new bank at the same boundary, g 1024:
-  // Pdc = -20480, Ir = (-27640 << 12) + 327680 = -112885760
+  // Pdc = -4096, Ir = (-27128 << 12) + 65536 = -111050752
   comp_last_setup(&c, 1, &k);
   ref_comp_bank(&c, 10, 1);
   ref_comp_commit(&c, 12, 1, &k2);
   check("commit waits for the boundary", get(&c, "pending"), 1);
-  ref_comp_sample(&c, 24, -5, 320, 1, 0);
+  ref_comp_sample(&c, 24, 1, 64, 1, 0);
   check("commit last g", get(&c, "g"), 1024);
-  check("commit last I", get(&c, "state_i"), -112885760);
-  check("commit last P", get(&c, "state_p1"), -20480);
+  check("commit last I", get(&c, "state_i"), -111050752);
+  check("commit last P", get(&c, "state_p1"), -4096);
   check("commit last pending", get(&c, "pending"), 0);
 }
 
-// The last closed-ramp update allows |e| up to B = max(16 x tstep, 1024)
+// The last closed-ramp update allows e from -64 up to B = max(16 x tstep, 1024)
 static void test_comp_ramp_end(void)
 {
   ref_comp_t c;
@@ -819,6 +819,90 @@ static void test_comp_ramp_end(void)
   comp_force(&c, REF_LOOP_SS_CLOSED, 0);
   ref_comp_sample(&c, 48, -20, -1281, 1, 0);
   check("ramp goes on past 16 tstep", get(&c, "state"), REF_LOOP_SS_CLOSED);
+
+  // output above the target: one raw code (64 LSB) at most
+  comp_start(&c, 0xFFFF, 1);
+  comp_force(&c, REF_LOOP_SS_CLOSED, 0);
+  c.tstep = 1;
+  ref_comp_sample(&c, 24, 1, 64, 1, 0);
+  check("ramp end at -64 e", get(&c, "e"), -64);
+  check("ramp end at -64", get(&c, "state"), REF_LOOP_CLOSED);
+
+  comp_start(&c, 0xFFFF, 1);
+  comp_force(&c, REF_LOOP_SS_CLOSED, 0);
+  c.tstep = 1;
+  ref_comp_sample(&c, 24, 1, 65, 1, 0);
+  check("ramp goes on at -65", get(&c, "state"), REF_LOOP_SS_CLOSED);
+  check("ramp goes on at -65 reinit", get(&c, "reinit"), 0);
+  ref_comp_sample(&c, 48, 16, 1024, 1, 0);
+  check("ramp goes on at -1024", get(&c, "state"), REF_LOOP_SS_CLOSED);
+  ref_comp_sample(&c, 72, 1, 64, 1, 0);
+  check("ramp ends once back at -64", get(&c, "state"), REF_LOOP_CLOSED);
+
+  // the target reaching zero from above the setpoint: tgt -94 + 94 = 0, e = -64 - 0
+  comp_start(&c, 0xFFFF, 64);
+  comp_force(&c, REF_LOOP_SS_CLOSED, 0);
+  c.tgt   = -94;
+  c.tstep = 94;
+  ref_comp_sample(&c, 24, 1, 64, 1, 0);
+  check("high ramp end target", get(&c, "tgt"), 0);
+  check("high ramp end", get(&c, "state"), REF_LOOP_CLOSED);
+  comp_force(&c, REF_LOOP_SS_CLOSED, 0);
+  ref_comp_sample(&c, 48, 1, 100, 1, 0);
+  check("high ramp goes on at -100", get(&c, "state"), REF_LOOP_SS_CLOSED);
+}
+
+// o_ss_skip on the closed ramp: set while e <= 0, the output at or above its target
+static void test_comp_ramp_skip(void)
+{
+  ref_comp_t c;
+  ref_coef_t k = {4096, 4096, 0, 0, 0, 0, 4096};
+
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k);
+  comp_force(&c, REF_LOOP_SS_CLOSED, 0);
+  c.tgt   = 1000;
+  c.tstep = 94;
+
+  // lag = 905 - 1000 moves the target to 906, e = -1
+  ref_comp_sample(&c, 24, -14, -905, 1, 0);
+  check("ramp skip target 906", get(&c, "tgt"), 906);
+  check("ramp skip e -1", get(&c, "e"), -1);
+  check("ramp skip at e -1", get(&c, "ss_skip"), 1);
+
+  // lag = -94, target 812, e = 0
+  ref_comp_sample(&c, 48, -13, -812, 1, 0);
+  check("ramp skip target 812", get(&c, "tgt"), 812);
+  check("ramp skip e 0", get(&c, "e"), 0);
+  check("ramp skip at e 0", get(&c, "ss_skip"), 1);
+
+  // lag = -93, target 718, e = 1
+  ref_comp_sample(&c, 72, -11, -719, 1, 0);
+  check("ramp skip target 718", get(&c, "tgt"), 718);
+  check("ramp skip e 1", get(&c, "e"), 1);
+  check("ramp no skip at e 1", get(&c, "ss_skip"), 0);
+
+  // T holds the target, e = -2000 - 718
+  ref_comp_sample(&c, 96, 31, 2000, 1, 1);
+  check("ramp skip held target", get(&c, "tgt"), 718);
+  check("ramp skip held e", get(&c, "e"), -2718);
+  check("ramp skip with T", get(&c, "ss_skip"), 1);
+
+  // last closed-ramp update: lag = -30 - 50, target 0, e = -30
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k);
+  comp_force(&c, REF_LOOP_SS_CLOSED, 0);
+  c.tgt   = 50;
+  c.tstep = 94;
+  ref_comp_sample(&c, 24, 0, 30, 1, 0);
+  check("last ramp skip e", get(&c, "e"), -30);
+  check("last ramp skip state", get(&c, "state"), REF_LOOP_CLOSED);
+  check("last ramp update skips", get(&c, "ss_skip"), 1);
+
+  // the first CLOSED update clears it at the same e
+  ref_comp_sample(&c, 48, 0, 30, 1, 0);
+  check("closed e", get(&c, "e"), -30);
+  check("closed update does not skip", get(&c, "ss_skip"), 0);
 }
 
 // SS_TIMEOUT x 256 accepted samples from the loop leaving OFF, while not CLOSED
@@ -1437,6 +1521,7 @@ int main(void)
   test_comp_skip_low();
   test_comp_last_reinit();
   test_comp_ramp_end();
+  test_comp_ramp_skip();
   test_comp_timeout();
   test_comp_timeout_edges();
   test_comp_fast_droop();
