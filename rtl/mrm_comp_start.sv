@@ -41,6 +41,7 @@ module mrm_comp_start
   localparam int RAMP_ONE = 1 << 16;
   localparam int LAG_W = TSTEP_W + 6;
   localparam int BAND_MIN = 1024;
+  localparam int END_E_MIN = -64;
   localparam int BAND_SHIFT = 4;
   localparam int SS_COUNT_W = 24;
   localparam int DIFF_W = E_W + 1;
@@ -228,7 +229,6 @@ module mrm_comp_start
   tgt_t                     tgt_closed;
   logic signed [DIFF_W+1:0] tgt_start_sum;
   tgt_t                     tgt_start;
-  logic signed [     E_W:0] e_abs;
 
   assign tgt_pos = !tgt_r[TGT_W-1] && (tgt_r != '0);
   assign tgt_wide = LAG_W'(tgt_r);
@@ -270,8 +270,6 @@ module mrm_comp_start
   assign tgt_start = (tgt_start_sum > (DIFF_W + 2)'(E_MAX)) ? TGT_W'(E_MAX) :
       (tgt_start_sum < (DIFF_W + 2)'(E_MIN)) ? TGT_W'(E_MIN) : TGT_W'(tgt_start_sum);
 
-  assign e_abs = e_r[E_W-1] ? -(E_W + 1)'(e_r) : (E_W + 1)'(e_r);
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tgt_r     <= '0;
@@ -293,7 +291,7 @@ module mrm_comp_start
       end
       if (i_step == comp_step_t'(COMP_STEP_B0)) begin
         last_r <= (mode_r == LOOP_SS_CLOSED) && (tgt_new_r == '0) && !trunc_r &&
-            (LAG_W'(e_abs) <= band_r);
+            (e_r >= err_t'(END_E_MIN)) && (LAG_W'(e_r) <= band_r);
       end
 
       if (update_done && !stopped) begin
@@ -345,6 +343,17 @@ module mrm_comp_start
   // Loop state and soft-start skip
   // ---------------------------------------------------------------------------
   logic ss_skip_r;
+  logic skip_new;
+
+  // The last closed-ramp update can set the skip, which then holds into
+  // CLOSED until the first CLOSED update clears it.
+  always_comb begin
+    case (mode_r)
+      LOOP_SS:        skip_new = raw_nonneg_r;
+      LOOP_SS_CLOSED: skip_new = (e_r <= err_t'(0));
+      default:        skip_new = 1'b0;
+    endcase
+  end
 
   always_comb begin
     state_nxt = state_r;
@@ -376,7 +385,7 @@ module mrm_comp_start
       if (state_nxt == LOOP_OFF) begin
         ss_skip_r <= 1'b0;
       end else if (update_done) begin
-        ss_skip_r <= (mode_r == LOOP_SS) && raw_nonneg_r && !stopped;
+        ss_skip_r <= skip_new && !stopped;
       end
     end
   end
@@ -396,11 +405,18 @@ module mrm_comp_start
   logic in_open;
   logic in_ramp;
   logic in_closed;
+  logic ramp_done;
+  logic e_at_target;
+  logic e_in_end_band;
 
-  assign in_wait   = (state_r == LOOP_WAIT);
-  assign in_open   = (state_r == LOOP_SS);
-  assign in_ramp   = (state_r == LOOP_SS_CLOSED);
-  assign in_closed = (state_r == LOOP_CLOSED);
+  assign in_wait       = (state_r == LOOP_WAIT);
+  assign in_open       = (state_r == LOOP_SS);
+  assign in_ramp       = (state_r == LOOP_SS_CLOSED);
+  assign in_closed     = (state_r == LOOP_CLOSED);
+
+  assign ramp_done     = update_done && (mode_r == LOOP_SS_CLOSED) && !stopped && i_rail_run;
+  assign e_at_target   = (e_r <= err_t'(0));
+  assign e_in_end_band = (e_r >= err_t'(END_E_MIN)) && (LAG_W'(e_r) <= band_r);
 
   // Loop state order
   a_state_legal :
@@ -413,8 +429,14 @@ module mrm_comp_start
   assert property ($rose(in_open) |-> $past(in_wait));
   a_wait_from_off :
   assert property ($rose(in_wait) |-> $past(state_r == LOOP_OFF));
-  a_skip_in_open :
-  assert property (o_ss_skip |-> (in_open || in_ramp));
+  a_skip_in_soft_start :
+  assert property (o_ss_skip |-> (in_open || in_ramp || in_closed));
+  a_skip_closed_from_ramp :
+  assert property (o_ss_skip && in_closed |-> $past(in_ramp || o_ss_skip));
+  a_skip_cleared_closed :
+  assert property (update_done && (mode_r == LOOP_CLOSED) |=> !o_ss_skip);
+  a_skip_ramp_at_target :
+  assert property (ramp_done |=> (o_ss_skip == $past(e_at_target)));
 
   // Ramp and target
   a_ramp_cleared :
@@ -430,6 +452,8 @@ module mrm_comp_start
        (tgt_r[TGT_W-1] ? -LAG_W'(tgt_r) : LAG_W'(tgt_r))));
   a_done_on_target :
   assert property ($rose(in_closed) |-> (tgt_r == '0));
+  a_done_near_target :
+  assert property ($rose(in_closed) |-> $past(e_in_end_band));
   a_band_floor :
   assert property (band_r >= lag_t'(BAND_MIN));
 
