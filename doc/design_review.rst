@@ -51,9 +51,8 @@ R1     The fast path drives a truncated phase HIGH again after      high      Tr
        every minimum off time, so the current climbs past the                 period, and a period that starts with the phase over its     ``top_fast_path_oc``
        limit                                                                  limit is skipped
 R2     Open-loop soft start sinks a pre-charged output through the  high      Soft start always uses diode emulation and skips every       ``top_precharge_start``,
-       low-side switches, and overcharges a lightly loaded output             pulse while the error sample shows Vout at or above Vref.    ``top_skip_soft_start``
-       in discontinuous conduction                                            The drift after the loop closes in discontinuous             (fails, known issue)
-                                                                              conduction is still open (README, known issues)
+       low-side switches, and overcharges a lightly loaded output             pulse while the output is at or above its target. The        ``top_skip_soft_start``
+       in discontinuous conduction                                            closed-ramp soft start of section 3 removed the drift
 R3     Rounding of the sharing target biases every trim the same    medium    The mean of the accumulators of the ON phases is removed at  ``phase_balance``
        way, so the trims drift together to their limit                        every balance update
 R4     The bank change rule loads the whole output into the         high      Each bank holds its DC gain g. The change sets both P        ``comp``,
@@ -74,7 +73,9 @@ requirements by a reviewer who had no part in it, the compensator section in
 two rounds. SR1 to SR5 are the faults found in the revised plan, SR6 to SR18
 those found in the specification, DP1 to DP3 those in the slot bias
 correction (the lower-severity findings of that review are folded into its
-rows), and R6 a rule that the random mode-change test found undefined.
+rows), and R6 a rule that the random mode-change test found undefined. Some
+covering tests still fail for one- and two-phase starts. Their figures are
+listed under known issues in the README.
 
 The findings, their severity, the fix and the covering test are listed below.
 

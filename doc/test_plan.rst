@@ -383,12 +383,51 @@ DR9    Calibration through the registers           ``top_sharing_120``,         
 R1     Truncation wins over the override           ``dpwm``, ``top_fast_path_oc``        ``c_fast_override``,
                                                                                          ``c_truncated``
 R2     Soft start in diode emulation, skipping     ``top_precharge_start``,              ``c_ss_skip``
-       while Vout is at or above Vref              ``top_skip_soft_start`` (fails,
-                                                   known issue)
+       while Vout is at or above its target        ``top_skip_soft_start``
 R3     Mean of the accumulators removed            ``phase_balance``                     ``c_trim_limit``
 R4     Bank change from the DC gain g              ``comp``, ``top_bank_steady_error``   ``c_bank_change_closed``
 R5     Raw overcurrent compare per phase           ``protect``, ``top_imon_same_cycle``  ``c_imon_all``
 =====  ==========================================  ====================================  ================================
+
+The findings of the revised start-up, anti-windup and DPWM (Design Review,
+section 3) are covered by the tests below. Tests marked (part) fail for some
+cases and are listed under known issues in the README.
+
+=====  ==========================================  ==========================================
+No.    Fix                                         Tests
+=====  ==========================================  ==========================================
+SR1    Hand-over preset from the measured output   ``top_startup_*_0v7`` (part), ``model_ref``
+SR2    Second preset at the release of emulation   ``top_startup_*`` (part), ``model_ref``
+SR3    Re-initialization within the freeze limits  ``top_overload_step``, ``comp``,
+                                                   ``model_ref``
+SR4    Five loop states, UV and emulation on       ``top_startup_*_0v0`` (part),
+       CLOSED                                      ``top_fault_uv``
+SR5    Registered truncation flag                  ``top_ovl_recovery_*``, ``comp``,
+                                                   ``formal_protect``
+SR6    Truncation run flag                         ``top_ovl_recovery_*``, ``formal_protect``
+SR7    Same as SR3                                 ``comp``, ``model_ref``
+SR8    Target hold and end band                    ``top_startup_*`` (part),
+                                                   ``top_skip_soft_start``
+SR9    OV threshold from the pre-bias level        ``top_startup_*_0v9`` (part), ``protect``,
+                                                   ``formal_protect``
+SR10   Hand-over at the first in-window sample     ``top_startup_8ph_0v9``
+SR11   Interrupted update gives D = 0              ``comp``, ``model_ref``, ``top_rail_sample``
+SR12   Diode emulation outside CLOSED              ``top_startup_*_0v9`` (part), ``dpwm``
+SR13   Reciprocal valid at the hand-over, raw      ``model_ref``, ``div_arb``
+       sample for the presets
+SR14   Soft-start timeout                          ``comp``, ``protect``, ``formal_protect``
+SR15   Low flag at onepu <= 0 and in skip mode     ``top_random_12``, ``top_light_skip_1``,
+                                                   ``model_ref``
+SR16   Freeze only with every ON phase limited     ``top_count_change_oc``
+SR17   Precision stated for the recursion          ``comp``, ``model_ref``
+SR18   Sink limit above target                     ``top_startup_*`` (part)
+DP1    Integration held after a missed start       ``dpwm``
+DP2    Differential integration                    ``dpwm``, ``top_spread_nobal``
+DP3    Integration held after the fast path, a     ``dpwm``, ``top_hint_rampout``
+       clear and in the ramps
+R6     Count falls to the configured maximum       ``top_random_2``, ``top_random_4``,
+                                                   ``top_random_1``
+=====  ==========================================  ==========================================
 
 7 Requirement Targets
 =====================
@@ -411,7 +450,11 @@ Error strobe to fast path                     at most 6 cycles          every to
 IMON strobe to truncation                     at most 5 cycles          ``protect``,
                                                                         ``top_overload_1mhz``,
                                                                         ``top_imon_same_cycle``
-Duty against the twin, 100,000 updates        within 2 LSB              ``comp``
+Overload recovery, 15 to 100 us, then 120 A   at most 20 mV, no OV      ``top_ovl_recovery_*``,
+                                                                        ``top_overload_step``
+Start-up from 0, 0.7 and 0.9 V                10 mV over, 1 A sink,     ``top_startup_*``
+                                              no overcurrent or cause
+u and duty against the twin, 100,000 updates  within 2 LSB              ``comp``
 Divider identity, exhaustive at 10 bits       q x d + r = a, r < d      ``div_srt4``
 Compensator, FF and droop against the model   equal on every update     every top-level test,
                                                                         ``comp``

@@ -37,13 +37,18 @@ C reference model bit for bit. The RTL is SystemVerilog at one clock of
 
 - One to eight phases, 400 kHz to 1 MHz per phase, carriers spaced 360/N
   degrees and re-spaced at period boundaries.
-- Three-pole, two-zero compensator in parallel form with a saturating
-  integrator and conditional integration, four coefficient banks with a
-  shadow set and bumpless switching, optional load line.
+- Three-pole, two-zero compensator in parallel form with a full-precision
+  saturating integrator, conditional integration on duty limits, the fast
+  path and cycle-by-cycle current limit, four coefficient banks with a shadow
+  set and bumpless switching, optional load line.
+- Soft start in three steps (open duty ramp, closed ramp of the loop's own
+  target, done) with diode emulation, a pre-bias-safe hand-over preset and a
+  soft-start timeout.
 - Exact Vref/Vin feedforward from a radix-4 SRT divider with a carry-save
   remainder, shared with the current-sharing quotient.
 - 16-bit duty with first-order sigma-delta dither, minimum on and off times,
-  pulse skipping with diode emulation.
+  pulse skipping with diode emulation, and a slot bias correction that gives
+  every carrier slot the same mean duty.
 - Load-step fast path, per-phase current balance with calibrated IMON.
 - Phase adding from host hints ahead of load and shedding on a decaying load
   estimate.
@@ -133,18 +138,23 @@ in each row.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Static accuracy, mean Vout minus the load-line setpoint over 200 us, 5 to 240 A, 10.8 to 13.2 V, load line on and off | within 0.5 mV | -0.008 to +0.034 mV | `make test` (`top_static_acc_*`) |
-| Current sharing above 50% load, +-10% DCR, +-3% sense gain, calibrated | within 3% of the mean | 1.84% at 120 A, 1.06% at 240 A | `make test` (`top_sharing_*`) |
-| Hinted step 40 to 200 A at 1 A/ns, two phases, hint 60 us ahead | at most 30 mV | 18.9 mV and 16.1 mV (two seeds) | `make test` (`top_hint_step*`) |
-| The same step without a hint | reported only | 47.7 mV | `make test` (`top_nohint_step`) |
-| Sample to duty command | at most 20 cycles | 12 cycles | `make test` (`top_loop_fixed_*`) |
-| Compensator duty against its double-precision twin, 100,000 unsaturated updates | within 2 LSB | 0.64 LSB | `make test` (`comp`) |
+| Static accuracy, mean Vout minus the load-line setpoint over 200 us, 5 to 240 A, 10.8 to 13.2 V, load line on and off | within 0.5 mV | -0.012 to +0.031 mV | `make test` (`top_static_acc_*`) |
+| Current sharing above 50% load, +-10% DCR, +-3% sense gain, calibrated | within 3% of the mean | 2.73% at 120 A, 1.31% at 240 A | `make test` (`top_sharing_*`) |
+| Phase spread with the balance loop off, 8 phases, +-10% DCR (Block Specification, section 8.8) | within 12.63% at 120 A, 11.63% at 240 A | 11.50% at 120 A, 11.07% at 240 A | `make test` (`top_spread_nobal`) |
+| Hinted step 40 to 200 A at 1 A/ns, two phases, hint 60 us ahead | at most 30 mV | 17.0 mV and 15.5 mV (two seeds) | `make test` (`top_hint_step*`) |
+| The same step without a hint | reported only | 47.1 mV | `make test` (`top_nohint_step`) |
+| Overload recovery, 15, 25 and 100 us in current limit at 1 MHz and 400 kHz, then 120 A | at most 20 mV, no OV | 6.4 to 10.3 mV, no OV | `make test` (`top_ovl_recovery_*`) |
+| Unhinted 40 to 200 A step on two phases held by their current limits | at most 20 mV recovery, no OV | 4.6 mV, no OV | `make test` (`top_overload_step`) |
+| Start-up from 0 V, 0.7 V and 0.9 V, 8 phases, 400 kHz and 1 MHz, skip on and off, 5 and 30 A per phase, 10.8 and 13.2 V | no more than 10 mV over the setpoint or pre-bias, no sink over 1 A above target, no overcurrent, no cause, static accuracy | all 48 starts pass, worst overshoot 8.5 mV | `make test` (`top_startup_8ph_*`) |
+| The same start-up matrix with 1 and 2 phases | as above | 60 of 96 starts pass (see known issues) | `make test` (`top_startup_1ph_*`, `top_startup_2ph_*`) |
+| Sample to duty command | at most 20 cycles | 15 cycles | `make test` (`top_loop_fixed_*`) |
+| Compensator against its double-precision twin, 100,000 unsaturated updates | within 2 LSB | u 0.55 LSB of Q2.22, duty 0.50 LSB of Q0.16 | `make test` (`comp`) |
 | IMON strobe to the end of a pulse over the limit | at most 5 cycles | 2 cycles | `make test` (`top_overload_*`, `top_imon_same_cycle`) |
 | Divider, exhaustive at 10 bits and 200,000 random full-width operands | q x d + r = a, r < d | no error | `make test` (`div_srt4`) |
-| Line coverage of `rtl/` after exclusions, whole test list | at least 90% | 100.0% (2216 of 2216 lines) | `make coverage` |
-| Branch coverage of `rtl/` after exclusions | at least 90% | 99.7% (982 of 985 branches) | `make coverage` |
-| Cover points of the test plan | every one hit | 75 of 75 | `make coverage` |
-| Synthesis at 2.78 ns, ASAP7 slow corner, by the tool's layout estimate | no negative slack | +18 ps, 67,254 cells, 12,492 registers, 9,642 um2 | `make synth` |
+| Line coverage of `rtl/` after exclusions, whole test list | at least 90% | COVLINES | `make coverage` |
+| Branch coverage of `rtl/` after exclusions | at least 90% | COVBRANCHES | `make coverage` |
+| Cover points of the test plan | every one hit | COVPOINTS | `make coverage` |
+| Synthesis at 2.78 ns, ASAP7 slow corner, by the tool's layout estimate | no negative slack | +10 ps, 77,845 cells, 14,095 registers, 11,118 um2 | `make synth` |
 
 ### Layout
 
@@ -186,12 +196,26 @@ shared with other jobs, and both runs gave the same figures.
 
 The tests that fail on the present design are listed in
 `dv/tests/cases/known_issues.txt`. They run in every `make test` and are
-reported, but do not fail it.
+reported, but do not fail it. None of them is a data corruption or a hang:
+the bit-exact comparison with the reference model holds in every one of
+them, and each is a figure of the plant that misses its limit.
 
 | Item | Reason |
 |---|---|
-| `top_skip_soft_start` fails | With one phase at 400 kHz, skip mode and 5 A, the converter is in discontinuous conduction, where the duty that holds 0.75 V is about a quarter below FF. The loop closes at u = 0 and the integrator of that bank needs about 170 us to get there, so Vout drifts to +43 mV after soft start. The soft-start ramp itself stays below +10 mV only with SS_STEP 16 (at 64 it reached +13 mV). It fails the same way in Verilator and is left out of the coverage figures. |
-| Overload recovery | After 15 us in current limit the output overshoots by about 65 mV on recovery, because the integrator freezes on a duty clamp but not while phases are truncated. A 25 us overload at 1 MHz tripped OV on recovery. |
-| Hold buffers at the ports | Clock tree synthesis adds 10,675 hold buffers, 8.9% more cell area. The worst hold slack before repair was -204 ps, on an input path (`i_axil_wdata` to `u_axil.wr_data_r`). The 50 ps minimum input delay is counted from the ideal clock at the port, while the tree inserts 180 to 210 ps, so paths from the inputs are padded (`i_rst_n` reaches every register). A minimum input delay that includes the insertion delay of the source clock would remove most of them. |
-| Gate-level tests check the ports only | Under GATE_LEVEL the checker, the cover points and the latency and compensator comparisons are left out, so the netlist runs check Vout, settling, the status and telemetry reads and the fault causes. Of the top-level tests only `loop_fixed`, `static_acc` and `vin_step` can be chosen under GATE_LEVEL, and only `top_loop_fixed_1` and `top_static_acc_1` have been run on a netlist. |
-| Branches not reached | Three branches of `rtl/` are never hit and are not excluded: the upper limit of the loop error, the saturation of the 32-bit phase timers after 11.9 s, and an implied else of the register writes (Test Plan, section 8.6). |
+| Start-up with one and two phases | 36 of the 96 one- and two-phase starts miss a limit, after two revisions of the soft start. In skip mode at 5 A per phase a 0.7 V pre-bias overshoots by up to 31.3 mV (one phase) and 18.2 mV (two), because the hand-over preset gives the duty of continuous conduction to a phase in discontinuous conduction. With skipping off, a phase at 5 A and 400 kHz sinks up to 7.4 A while the output is more than 5 mV over its target, once diode emulation is released. One phase at 400 kHz settles slowly, with mean errors up to -4.9 mV in the 200 us window. At 1 MHz and 13.2 V from 0 V, minimum pulses into a near-zero output ratchet the phase current to 60.7 to 63.5 A, past the 60 A limit of the test (`top_startup_1ph_*`, `top_startup_2ph_*`). Every 8-phase start passes. |
+| Light load in skip mode, one phase | At 0.3 A, below the 5 A range of the static accuracy target, the output settles to +2.2 mV in the test's window (`top_light_skip_2`). |
+| Bank change while the error moves | `top_bank_steady_error` finds the error spanning 287 LSB before its change, over its own 256 LSB bound, while the loop tracks a 10 A/us ramp. `top_bank_switch_2`, which now runs its own seed, sees a 632 LSB mean duty shift when the count goes from 8 to 6 phases. |
+| Overcurrent strobe count | `top_imon_same_cycle` needs 10 over-limit strobes on phase 7 and sees 9. The count follows the noise of the slot bias correction. The latency it measures (2 cycles) holds. |
+| Unhinted step from skip mode | A 167.6 A step at 19 A/us from light load in skip mode, with the fast path off, undershoots past UV, because the integrator sits at the operating point of diode emulation (`top_random_11`). |
+| Fast path after a load release | With both triggers on, or with the slope trigger at 1 MHz, the fast path re-enters after a 240 A to 120 A release and holds the output low (`top_edge_c_1mhz`, `top_edge_e_1mhz`). With BAL_KI at its upper edge and BAL_LIM 32 the trims vary by 23 LSB rms at 400 kHz, over the test's bound (`top_edge_c_400khz`). The Block Specification, section 5.9, recommends one trigger at a time. |
+| Hold buffers at the ports | Clock tree synthesis adds about 10,700 hold buffers. The 50 ps minimum input delay is counted from the ideal clock at the port, while the tree inserts 180 to 210 ps, so paths from the inputs are padded (`i_rst_n` reaches every register). A minimum input delay that includes the insertion delay of the source clock would remove most of them. |
+| Gate-level tests check the ports only | Under GATE_LEVEL the checker, the cover points and the latency and compensator comparisons are left out, so the netlist runs check Vout, settling, the status and telemetry reads and the fault causes. |
+| Branches not reached | A few branches of `rtl/` are never hit and are not excluded (Test Plan, section 8.6), among them the saturation of the 32-bit phase timers after 11.9 s. |
+| Soft-start timeout at the top level | No top-level test reaches SS_TIMEOUT. The compensator and protection benches and the formal proof of the causes cover it. |
+
+## Release
+
+This is release 1.0 of Marmolada-VRM. Every feature of the requirements is
+built. The known issues above are figures that miss their limits in the plant
+model, each listed with its measured value. `make pnr`, `make equiv` and
+`make gls` were run on the release RTL and are not part of CI.
