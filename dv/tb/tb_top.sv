@@ -143,6 +143,7 @@ module tb;
   mrm_tests_protect u_prot (.i_clk(i_clk));
 `endif
 
+`ifndef GATE_LEVEL
   mrm_tests_edge u_edge (.i_clk(i_clk));
 
   mrm_tests_random u_random (.i_clk(i_clk));
@@ -150,6 +151,7 @@ module tb;
   mrm_tests_hint_rules u_rules (.i_clk(i_clk));
 
   mrm_tests_startup u_start (.i_clk(i_clk));
+`endif
 
   // ---------------------------------------------------------------------------
   // Plant, stepped after each rising edge with the outputs of that cycle
