@@ -502,11 +502,17 @@ module mrm_hint_queue
     assert property (valid[i] |-> left_joined == entry_r[i].fin - $past(i_time));
     logic [NPH-1:0] entry_pre;
     assign entry_pre = entry_r[i].pre;
+    // Held in flops reset with the block, because one simulator carried a
+    // |=> attempt across the end of reset
+    logic           keep_pre_r;
+    logic [NPH-1:0] entry_pre_r;
+    always_ff @(posedge i_clk) begin
+      keep_pre_r  <= i_rst_n && valid[i] && due[i] && !fired[i] && !i_insert &&
+          (remove_from == '0) && !i_fire;
+      entry_pre_r <= entry_pre;
+    end
     a_due_pre_kept :
-    assert property (valid[i] && due[i] && !fired[i] && !i_insert && remove_from == '0 && !i_fire
-                     |=> entry_pre == $past(
-        entry_pre
-    ));
+    assert property (keep_pre_r |-> entry_pre == entry_pre_r);
     if (i < DEPTH - 1) begin : g_pair
       a_packed :
       assert property (entry_r[i+1].valid |-> entry_r[i].valid);

@@ -469,9 +469,15 @@ module mrm_phase_ctrl
     a_rail_off :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !i_rail_run && !i_force_low[p] |=> !enable_r);
+    // The previous report is held in a flop reset with the block, because one
+    // simulator carried a |=> attempt across the end of reset
+    logic report_d_r;
+    always_ff @(posedge i_clk) begin
+      report_d_r <= i_rst_n && (timeout_evt_r || stuck_evt_r);
+    end
     a_report_pulse :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        timeout_evt_r || stuck_evt_r |=> !timeout_evt_r && !stuck_evt_r);
+        report_d_r |-> !timeout_evt_r && !stuck_evt_r);
 `endif
   end
 

@@ -48,14 +48,21 @@ module mrm_tests_random
   int  add_step;
   int  hyst;
   int  dwell;
-  int  design_count[NBANK];
+  int  design_count   [NBANK];
   int  bank_map;
   real load;
-  int  faulted     [NPH];
-  int  fault_kind  [NPH];
+  int  faulted        [  NPH];
+  int  fault_kind     [  NPH];
 
   int  actions = 0;
   int  rail_trips = 0;
+
+  // Plant parameter of a phase fault. An if keeps Verilator from padding the
+  // shorter of two string literals in a conditional.
+  function automatic string fault_param(input bit ready_loss, input int phase);
+    if (ready_loss) return $sformatf("ready_drop%0d", phase);
+    return $sformatf("stage_fault%0d", phase);
+  endfunction
 
   function automatic longint now();
     return tb.u_lib.cycle_r;
@@ -103,7 +110,7 @@ module mrm_tests_random
   function automatic int nearest_map();
     int map;
     int best;
-    int near[$];
+    int near [$];
     map = 0;
     for (int n = 1; n <= NPH; n++) begin
       best = 0;
@@ -201,11 +208,11 @@ module mrm_tests_random
       log_count_r = 0;
       log_pop_r   = 0;
     end else begin
-      delta = int'(tb.u_dut.hint_log_count) - log_count_r + (log_pop_r ? 1 : 0);
+      delta   = int'(tb.u_dut.hint_log_count) - log_count_r + (log_pop_r ? 1 : 0);
       all_on  = '0;
       any_off = '0;
       for (int k = 0; k < RANK_WINDOW; k++) begin
-        all_on  |= on_hist[k];
+        all_on |= on_hist[k];
         any_off |= ~on_hist[k];
       end
       for (int k = 0; k < delta; k++) begin
@@ -228,9 +235,9 @@ module mrm_tests_random
 
   function automatic bit tag_busy(input int tag);
     foreach (hints[k])
-    if (hints[k].tag == tag && hints[k].result == HPUSH_OK &&
-        !(hints[k].stopped ||
-          tdiff(tnow(), hints[k].ts + time_t'(256 * hints[k].duration)) > RETIRE_MARGIN))
+    if (hints[k].tag == tag && hints[k].result == HPUSH_OK && !(hints[k].stopped || tdiff(
+            tnow(), hints[k].ts + time_t'(256 * hints[k].duration)
+        ) > RETIRE_MARGIN))
       return 1;
     return 0;
   endfunction
@@ -239,8 +246,9 @@ module mrm_tests_random
     int count;
     count = 0;
     foreach (hints[k])
-    if (hints[k].result == HPUSH_OK && !hints[k].stopped &&
-        tdiff(tnow(), hints[k].ts + time_t'(256 * hints[k].duration)) <= RETIRE_MARGIN)
+    if (hints[k].result == HPUSH_OK && !hints[k].stopped && tdiff(
+            tnow(), hints[k].ts + time_t'(256 * hints[k].duration)
+        ) <= RETIRE_MARGIN)
       count++;
     return count;
   endfunction
@@ -288,15 +296,17 @@ module mrm_tests_random
       hints[k].events++;
       need_mask = NPH'((1 << hints[k].need) - 1);
       if (hints[k].first != 0) begin
-        check(outcome == HEV_RELEASED && hints[k].events == 2 &&
+        check(
+            outcome == HEV_RELEASED && hints[k].events == 2 &&
               (hints[k].first == HEV_ACTED || hints[k].first == HEV_ACTED_LATE) &&
-              hints[k].stopped, $sformatf(
-              "tag %0d (T 0x%012h): event %0d after outcome %0d",
-              hints[k].tag,
-              hints[k].ts,
-              outcome,
-              hints[k].first
-              ));
+              hints[k].stopped,
+            $sformatf(
+            "tag %0d (T 0x%012h): event %0d after outcome %0d",
+            hints[k].tag,
+            hints[k].ts,
+            outcome,
+            hints[k].first
+            ));
         released_extra++;
         continue;
       end
@@ -305,8 +315,8 @@ module mrm_tests_random
       case (outcome)
         HEV_EXPIRED: begin
           check(hints[k].result == HPUSH_EXPIRED, $sformatf(
-                "tag %0d: EXPIRED logged for a push with result %0d", hints[k].tag,
-                hints[k].result));
+                "tag %0d: EXPIRED logged for a push with result %0d", hints[k].tag, hints[k].result
+                ));
         end
         HEV_CANCELLED, HEV_RELEASED: begin
           check(hints[k].stopped && tdiff(stamp, hints[k].stop_time) >= 0, $sformatf(
@@ -321,19 +331,26 @@ module mrm_tests_random
             check(outcome == HEV_CANCELLED, $sformatf(
                   "tag %0d: RELEASED for a cancel %0d ticks before T",
                   hints[k].tag,
-                  tdiff(hints[k].ts, hints[k].stop_time)
+                  tdiff(
+                      hints[k].ts, hints[k].stop_time
+                  )
                   ));
           if (hints[k].stopped && tdiff(hints[k].ts, hints[k].stop_time) < -LOG_SLACK)
             check(outcome == HEV_RELEASED, $sformatf(
                   "tag %0d: CANCELLED for a cancel %0d ticks after T",
                   hints[k].tag,
-                  -tdiff(hints[k].ts, hints[k].stop_time)
+                  -tdiff(
+                      hints[k].ts, hints[k].stop_time
+                  )
                   ));
         end
         HEV_ACTED, HEV_ACTED_LATE: begin
           check(hints[k].result == HPUSH_OK, $sformatf(
-                "tag %0d: outcome %0d for a push with result %0d", hints[k].tag, outcome,
-                hints[k].result));
+                "tag %0d: outcome %0d for a push with result %0d",
+                hints[k].tag,
+                outcome,
+                hints[k].result
+                ));
           check(!hints[k].stopped || tdiff(hints[k].stop_time, stamp) >= -LOG_SLACK, $sformatf(
                 "tag %0d: outcome %0d logged after its cancel", hints[k].tag, outcome));
           if (tdiff(hints[k].push_done, hints[k].ts) >= 0) begin
@@ -342,9 +359,13 @@ module mrm_tests_random
                   $sformatf(
                   "tag %0d pushed %0d ticks after T: outcome %0d %0d ticks after the push",
                   hints[k].tag,
-                  tdiff(hints[k].push_time, hints[k].ts),
+                  tdiff(
+                      hints[k].push_time, hints[k].ts
+                  ),
                   outcome,
-                  tdiff(stamp, hints[k].push_time)
+                  tdiff(
+                      stamp, hints[k].push_time
+                  )
                   ));
 
             // Stored before T or just after it, so the outcome follows the write response
@@ -353,7 +374,9 @@ module mrm_tests_random
                     "tag %0d with T inside the push: outcome %0d %0d ticks after the write response",
                     hints[k].tag,
                     outcome,
-                    tdiff(stamp, hints[k].push_done)
+                    tdiff(
+                        stamp, hints[k].push_done
+                    )
                     ));
             if (outcome == HEV_ACTED)
               check((all_on & need_mask) == need_mask, $sformatf(
@@ -369,7 +392,9 @@ module mrm_tests_random
                   "tag %0d: outcome %0d logged %0d ticks after T",
                   hints[k].tag,
                   outcome,
-                  tdiff(stamp, hints[k].ts)
+                  tdiff(
+                      stamp, hints[k].ts
+                  )
                   ));
             check(!last_at_t_valid || tdiff(hints[k].ts, last_at_t_ts) >= 0, $sformatf(
                   "tag %0d: T 0x%012h logged after a hint with T 0x%012h",
@@ -387,24 +412,24 @@ module mrm_tests_random
                     hints[k].need
                     ));
             else
-              check((any_off & need_mask) != '0, $sformatf(
-                    "tag %0d: ACTED_LATE at T with ranks 0 to %0d ON",
-                    hints[k].tag,
-                    hints[k].need - 1
-                    ));
+              check(
+                  (any_off & need_mask) != '0, $sformatf(
+                  "tag %0d: ACTED_LATE at T with ranks 0 to %0d ON", hints[k].tag, hints[k].need - 1
+                  ));
           end else begin
             // Late at its fire, which comes after the push and before T
             outcomes_early++;
-            check(outcome == HEV_ACTED_LATE, $sformatf(
-                  "tag %0d: ACTED logged %0d ticks before T",
-                  hints[k].tag,
-                  tdiff(hints[k].ts, stamp)
-                  ));
+            check(
+                outcome == HEV_ACTED_LATE, $sformatf(
+                "tag %0d: ACTED logged %0d ticks before T", hints[k].tag, tdiff(hints[k].ts, stamp)
+                ));
             check(tdiff(stamp, hints[k].push_time) >= 0 && tdiff(hints[k].ts, stamp) <= 40_000,
                   $sformatf(
                   "tag %0d: ACTED_LATE logged %0d ticks before T",
                   hints[k].tag,
-                  tdiff(hints[k].ts, stamp)
+                  tdiff(
+                      hints[k].ts, stamp
+                  )
                   ));
           end
         end
@@ -443,12 +468,14 @@ module mrm_tests_random
     rec.first_time = '0;
     rec.events     = 0;
     tb.u_lib.wr_expect(A_HINT_CMD, data_t'((duration << 16) | (quarters << 6) | tag), 4'hF, resp);
-    rec.push_done  = tnow();
+    rec.push_done = tnow();
     tb.u_lib.rd(A_HINT_CMD, data);
     check(int'(data[2:0]) == expected, $sformatf(
           "push of tag %0d (T - now %0d, D %0d): result %0d, expected %0d",
           tag,
-          tdiff(ts, rec.push_time),
+          tdiff(
+              ts, rec.push_time
+          ),
           duration,
           data[2:0],
           expected
@@ -480,19 +507,24 @@ module mrm_tests_random
       default: ahead = 14_400 + longint'(random_below(90_000));
     endcase
     note($sformatf(
-         "hint tag %0d T - now %0d load %.2f A D %0d ticks", tag, ahead, real'(quarters) / 4.0,
-         256 * duration));
+         "hint tag %0d T - now %0d load %.2f A D %0d ticks",
+         tag,
+         ahead,
+         real'(quarters) / 4.0,
+         256 * duration
+         ));
     push(tnow() + time_t'(ahead), tag, quarters, duration);
   endtask
 
   // Cancels a live hint, one past its T, one inside its lead, or a tag that is not live
   task automatic random_cancel();
     int pick;
-    int live[$];
+    int live [$];
     foreach (hints[k])
-    if (hints[k].result == HPUSH_OK && !hints[k].stopped &&
-        tdiff(tnow(), hints[k].ts + time_t'(256 * hints[k].duration)) < -RETIRE_MARGIN)
-      live.push_back(k);
+      if (hints[k].result == HPUSH_OK && !hints[k].stopped && tdiff(
+              tnow(), hints[k].ts + time_t'(256 * hints[k].duration)
+          ) < -RETIRE_MARGIN)
+        live.push_back(k);
     if (live.size() == 0 || random_below(5) == 0) begin
       for (int tries = 0; tries < 64; tries++) begin
         pick = int'(random_below(64));
@@ -505,7 +537,8 @@ module mrm_tests_random
       return;
     end
     pick = live[random_below(live.size())];
-    note($sformatf("cancel of tag %0d, T - now %0d", hints[pick].tag, tdiff(hints[pick].ts, tnow())));
+    note($sformatf("cancel of tag %0d, T - now %0d", hints[pick].tag, tdiff(hints[pick].ts, tnow())
+         ));
     if (tdiff(hints[pick].ts, tnow()) < 0) cancels_past++;
     else if (tdiff(hints[pick].ts, tnow()) < 14_400) cancels_lead++;
     else cancels_ahead++;
@@ -517,8 +550,9 @@ module mrm_tests_random
   task automatic set_prefetch(input bit on);
     if (!on) begin
       foreach (hints[k])
-      if (hints[k].result == HPUSH_OK && !hints[k].stopped &&
-          tdiff(tnow(), hints[k].ts + time_t'(256 * hints[k].duration)) <= RETIRE_MARGIN) begin
+      if (hints[k].result == HPUSH_OK && !hints[k].stopped && tdiff(
+              tnow(), hints[k].ts + time_t'(256 * hints[k].duration)
+          ) <= RETIRE_MARGIN) begin
         hints[k].stopped   = 1;
         hints[k].stop_time = tnow();
       end
@@ -563,12 +597,15 @@ module mrm_tests_random
     faulted[p]    = 1;
     fault_kind[p] = ready_loss ? 2 : 1;
     note($sformatf("phase %0d %s", p, ready_loss ? "loses ready while switching" : "stage fault"));
-    mrm_plant_set($sformatf("%s%0d", ready_loss ? "ready_drop" : "stage_fault", p), 1.0);
+    mrm_plant_set(fault_param(ready_loss, p), 1.0);
     tb.u_lib.wait_us(2.0);
     tb.u_lib.rd(A_PHASE_CAUSE_BASE + addr_t'(4 * p), data);
     check(data[fault_kind[p]] == 1'b1, $sformatf(
-          "phase %0d: PHASE_CAUSE 0x%02h after a %s", p, data,
-          ready_loss ? "ready loss" : "stage fault"));
+          "phase %0d: PHASE_CAUSE 0x%02h after a %s",
+          p,
+          data,
+          ready_loss ? "ready loss" : "stage fault"
+          ));
   endtask
 
   task automatic release_fault();
@@ -579,7 +616,7 @@ module mrm_tests_random
     if (list.size() == 0) return;
     p = list[random_below(list.size())];
     note($sformatf("phase %0d fault released and cleared", p));
-    mrm_plant_set($sformatf("%s%0d", (fault_kind[p] == 2) ? "ready_drop" : "stage_fault", p), 0.0);
+    mrm_plant_set(fault_param(fault_kind[p] == 2, p), 0.0);
     tb.u_lib.wait_us(1.0);
     tb.u_lib.wr(A_PHASE_CAUSE_BASE + addr_t'(4 * p), 32'h1F);
     tb.u_lib.rd(A_PHASE_CAUSE_BASE + addr_t'(4 * p), data);
@@ -621,10 +658,16 @@ module mrm_tests_random
     if (rail_run_r && !tb.u_dut.rail_run)
       note($sformatf(
            "rail stopped: Vout %.4f V, load %.1f A, duty %0d, I %0d, skip %0b, %0d phases switching",
-           mrm_plant_get("vout"),
-           mrm_plant_get("iload"),
+           mrm_plant_get(
+               "vout"
+           ),
+           mrm_plant_get(
+               "iload"
+           ),
            tb.u_dut.duty,
-           $signed(tb.u_dut.comp_i),
+           $signed(
+               tb.u_dut.comp_i
+           ),
            tb.u_dut.cfg.skip_en,
            tb.u_dut.n_switching
            ));
@@ -744,8 +787,14 @@ module mrm_tests_random
     end
     bank_map = nearest_map();
     for (int n = 1; n <= NPH; n++) tb.u_lib.count_bank[n] = (bank_map >> (2 * (n - 1))) & 3;
-    note($sformatf("start: Vin %.2f V, PERIOD %0d, %0d phases, ADD_TH step %.1f A, DWELL %0d",
-                   tb.u_lib.vin, period, n_cfg, real'(add_step) / AMP, dwell));
+    note($sformatf(
+         "start: Vin %.2f V, PERIOD %0d, %0d phases, ADD_TH step %.1f A, DWELL %0d",
+         tb.u_lib.vin,
+         period,
+         n_cfg,
+         real'(add_step) / AMP,
+         dwell
+         ));
 
     tb.u_lib.configure();
     write_count_regs();
@@ -786,13 +835,12 @@ module mrm_tests_random
     // Drain: faults cleared, every hint retired, the log emptied
     set_bus_timing();
     for (int p = 0; p < NPH; p++)
-    if (faulted[p] != 0) begin
-      mrm_plant_set($sformatf("%s%0d", (fault_kind[p] == 2) ? "ready_drop" : "stage_fault", p),
-                    0.0);
-      tb.u_lib.wait_us(1.0);
-      tb.u_lib.wr(A_PHASE_CAUSE_BASE + addr_t'(4 * p), 32'h1F);
-      faulted[p] = 0;
-    end
+      if (faulted[p] != 0) begin
+        mrm_plant_set(fault_param(fault_kind[p] == 2, p), 0.0);
+        tb.u_lib.wait_us(1.0);
+        tb.u_lib.wr(A_PHASE_CAUSE_BASE + addr_t'(4 * p), 32'h1F);
+        faulted[p] = 0;
+      end
     if (!prefetch_on) set_prefetch(1);
     for (int k = 0; k < 400 && live_count() > 0; k++) begin
       tb.u_lib.wait_us(5.0);
@@ -804,13 +852,15 @@ module mrm_tests_random
     check(data[4:0] == 0 && data[13:8] == 0, $sformatf(
           "HINT_STATUS 0x%08h after every hint retired", data));
     tb.u_lib.rd(A_HINT_DROPS, data);
-    check(cancel_miss_seen <= cancel_miss_expected &&
-          cancel_miss_seen + int'(data[15:0]) >= cancel_miss_expected, $sformatf(
-          "%0d CANCEL_MISS events, %0d expected, HINT_DROPS %0d",
-          cancel_miss_seen,
-          cancel_miss_expected,
-          data[15:0]
-          ));
+    check(
+        cancel_miss_seen <= cancel_miss_expected &&
+          cancel_miss_seen + int'(data[15:0]) >= cancel_miss_expected,
+        $sformatf(
+        "%0d CANCEL_MISS events, %0d expected, HINT_DROPS %0d",
+        cancel_miss_seen,
+        cancel_miss_expected,
+        data[15:0]
+        ));
     foreach (hints[k]) begin
       if (hints[k].result != HPUSH_OK && hints[k].result != HPUSH_EXPIRED) continue;
       check(hints[k].first != 0, $sformatf(
@@ -825,20 +875,22 @@ module mrm_tests_random
 
     // Summary
     model_updates = mrm_ref_comp_get("updates");
-    $display("random: %0d actions, %0d pushes, outcomes ACTED %0d ACTED_LATE %0d EXPIRED %0d CANCELLED %0d RELEASED %0d CANCEL_MISS %0d, %0d at T, %0d at fire",
-             actions, pushes, outcome_count[HEV_ACTED], outcome_count[HEV_ACTED_LATE],
-             outcome_count[HEV_EXPIRED], outcome_count[HEV_CANCELLED],
-             outcome_count[HEV_RELEASED], outcome_count[HEV_CANCEL_MISS], outcomes_at_t,
-             outcomes_early);
-    $display("random: %0d updates checked of %0d, %0d bank events, %0d commits, %0d on-counts, %0d pulses, %0d offsets, %0d rail trips",
-             tb.u_dut.u_checker.updates_checked, model_updates, tb.u_dut.u_checker.bank_events,
-             tb.u_dut.u_checker.commit_events, tb.u_dut.u_checker.u_dpwm_check.oncounts_checked,
-             tb.u_dut.u_checker.u_dpwm_check.pulses_checked,
-             tb.u_dut.u_checker.u_dpwm_check.offsets_checked, rail_trips);
+    $display(
+        "random: %0d actions, %0d pushes, outcomes ACTED %0d ACTED_LATE %0d EXPIRED %0d CANCELLED %0d RELEASED %0d CANCEL_MISS %0d, %0d at T, %0d at fire",
+        actions, pushes, outcome_count[HEV_ACTED], outcome_count[HEV_ACTED_LATE],
+        outcome_count[HEV_EXPIRED], outcome_count[HEV_CANCELLED], outcome_count[HEV_RELEASED],
+        outcome_count[HEV_CANCEL_MISS], outcomes_at_t, outcomes_early);
+    $display(
+        "random: %0d updates checked of %0d, %0d bank events, %0d commits, %0d on-counts, %0d pulses, %0d offsets, %0d rail trips",
+        tb.u_dut.u_checker.updates_checked, model_updates, tb.u_dut.u_checker.bank_events,
+        tb.u_dut.u_checker.commit_events, tb.u_dut.u_checker.u_dpwm_check.oncounts_checked,
+        tb.u_dut.u_checker.u_dpwm_check.pulses_checked,
+        tb.u_dut.u_checker.u_dpwm_check.offsets_checked, rail_trips);
     check(tb.u_dut.u_checker.updates_checked > 1000, "too few compensator updates checked");
     check(tb.u_dut.u_checker.u_dpwm_check.pulses_checked > 1000, "too few pulses checked");
-    $display("random: cancels of live hints past T %0d, inside the largest lead %0d, further ahead %0d",
-             cancels_past, cancels_lead, cancels_ahead);
+    $display(
+        "random: cancels of live hints past T %0d, inside the largest lead %0d, further ahead %0d",
+        cancels_past, cancels_lead, cancels_ahead);
     check(pushes > 10, "too few hints pushed");
   endtask
 

@@ -158,39 +158,38 @@ in each row.
 
 ### Layout
 
-The whole block was laid out in one piece, with no reduction in size. The
-figures below come from the routed layout, timed after extraction at both
-corners, and from the gate-level simulations. WC is the slow corner (SS,
-0.63 V, 100 C) and BC the fast one (FF, 0.77 V, 25 C).
+The whole block was laid out in one piece, with no reduction in size, from
+the release RTL. The figures below come from the routed layout, timed after
+extraction at both corners, and from the gate-level simulations. WC is the
+slow corner (SS, 0.63 V, 100 C) and BC the fast one (FF, 0.77 V, 25 C).
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Setup slack at 2.78 ns, WC | no negative slack | +32.9 ps (shortest period 2.747 ns) | `make pnr` |
-| Hold slack, WC | no negative slack | +70.2 ps | `make pnr` |
-| Setup slack, BC | no negative slack | +708.2 ps | `make pnr` |
-| Hold slack, BC | no negative slack | +8.5 ps | `make pnr` |
-| Cells after layout | reported only | 83,252 logic cells (10,675 hold buffers and 305 clock buffers among them), 82,771 tap and fill cells | `make pnr` |
-| Cell area, core and die | reported only | 11,040 um2 of cells, core 19,222 um2, die 20,412 um2 | `make pnr` |
-| Core utilization | reported only | 57.4% | `make pnr` |
-| Routing | no unrouted net, no router DRC violation | 86,831 signal nets, 0 unrouted, 0 violations, 404,353 um of wire | `make pnr` |
+| Setup slack at 2.78 ns, WC | no negative slack | +9.7 ps | `make pnr` |
+| Hold slack, WC | no negative slack | +72.9 ps | `make pnr` |
+| Setup slack, BC | no negative slack | +706.3 ps | `make pnr` |
+| Hold slack, BC | no negative slack | +8.8 ps | `make pnr` |
+| Cells after layout | reported only | 96,672 logic cells (hold and clock buffers included), 95,756 tap and fill cells | `make pnr` |
+| Cell area, core and die | reported only | 12,761 um2 of cells, core 22,173 um2, die 23,443 um2 | `make pnr` |
+| Core utilization | reported only | 57.6% | `make pnr` |
+| Routing | no unrouted net, no router DRC violation | 102,964 signal nets, 0 unrouted, 0 violations | `make pnr` |
 | Slew, capacitance and fanout limits | no violation | 0 violations | `make pnr` |
-| Routed netlist against the RTL | proved equal | equivalent (exit 0) | `make pnr`, `make equiv` |
-| `top_loop_fixed_1` on the synthesized netlist | passes | 538 checks passed, Vout figures equal to the RTL run | `make gls` |
-| Static accuracy on the synthesized netlist, `top_static_acc_1` (10.8 V, 5 to 240 A) | within 0.5 mV | -0.007 to +0.003 mV, 496 checks passed | `make gls` |
+| Routed netlist against the RTL | proved equal | equivalent (exit 0) | `make pnr` |
+| `top_loop_fixed_1` on the synthesized netlist | passes | 540 checks passed | `make gls` |
+| Static accuracy on the synthesized netlist, `top_static_acc_1` (10.8 V, 5 to 240 A) | within 0.5 mV | -0.012 to +0.010 mV, 490 checks passed | `make gls` |
 | Control outputs after reset from X, synthesized netlist | never unknown | 433 checks passed | `make gls` |
 
 The three gate-level tests also passed on the routed netlist
 (`make gls GLS_NETLIST=build/pnr/results/asap7/mrm_top/base/6_final.v`). The
-wall times below were measured in two full runs of `make pnr` on 8 cores
-shared with other jobs, and both runs gave the same figures.
+wall times below were measured in one run of `make pnr` on 8 cores shared
+with other jobs.
 
 | Step | Wall time |
 |---|---|
-| Synthesis | 17 s |
-| Layout, floorplan to GDS | 171 to 213 s |
-| Equivalence proof of the routed netlist | 36 to 43 s |
-| All of `make pnr` | 3 min 51 s to 4 min 28 s |
-| Gate-level tests (`make gls`, after synthesis) | 50 s |
+| Synthesis | 29 s |
+| Layout, floorplan to GDS | 268 s |
+| Equivalence proof of the routed netlist | 53 s |
+| Gate-level tests (`make gls`, after synthesis) | 55 s |
 
 ## Known issues
 
