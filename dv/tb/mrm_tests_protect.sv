@@ -2389,9 +2389,9 @@ module mrm_tests_protect
     if (!ok) return;
     tb.u_lib.wr(A_OC_CFG, 32'd0);
 
-    // Phase 7 alone over its limit
+    // Phase 7 alone over its limit, set at its average less an optional margin
     tb.u_lib.rd(A_IMON_AVG_BASE + 12'h1C, data);
-    limit = int'(data[31:16]) / 16;
+    limit = int'(data[31:16]) / 16 - tb.u_loop.arg_int("OC_MARGIN_CODES", 0);
     clear_oc_stats();
     il_watch[7] = 1;
     tb.u_lib.wr(A_OCL_BASE + 12'h1C, data_t'(limit));
