@@ -557,30 +557,22 @@ Unreachable               Divider state recovery, full-case   No input of the bl
 -----------
 
 The figures below were measured by ``make coverage`` with the exclusions
-applied. Lines and branches are counted once per source position.
+applied, on the release RTL. Lines and branches are counted once per source
+position.
 
-==============================  ==============  =======  ==============  =======
-Unit                            Lines hit       Share    Branches hit    Share
-==============================  ==============  =======  ==============  =======
-Registers and hint scheduler    823 of 823      100.0%   346 of 347      99.7%
-Sense front end                 134 of 134      100.0%   46 of 46        100.0%
-Compensator                     351 of 351      100.0%   177 of 178      99.4%
-Divider                         137 of 137      100.0%   85 of 85        100.0%
-Phase manager                   431 of 431      100.0%   184 of 185      99.5%
-DPWM                            211 of 211      100.0%   93 of 93        100.0%
-Protection                      86 of 86        100.0%   44 of 44        100.0%
-Common and top level            43 of 43        100.0%   7 of 7          100.0%
-Total                           2216 of 2216    100.0%   982 of 985      99.7%
-==============================  ==============  =======  ==============  =======
+==============================  ==============  =======
+Figure                          Hit             Share
+==============================  ==============  =======
+Lines                           2580 of 2589    99.7%
+Branches                        1145 of 1157    99.0%
+Cover points                    75 of 75        100.0%
+==============================  ==============  =======
 
-Every one of the 75 cover points named in this plan was hit, counting each
-covergroup coverpoint as one. Of Verilator's own line and branch points in
-``rtl/``, 1197 of 1214 (98.6%) were hit before exclusions. From an empty
-build folder, ``make coverage`` took 8 minutes with JOBS=3 on 8 cores that
-other jobs kept busy (load average about 16), and used 21 minutes of
-processor time. With the builds up to date it took 2 minutes. ``top_skip_soft_start`` fails on the present design, as
-listed in the known issues of the README, so its data is left out of the
-figures above.
+Of Verilator's own line and branch points in ``rtl/``, 1403 of 1434 (97.8%)
+were hit before exclusions. With the builds up to date, ``make coverage``
+took 6 minutes on 8 cores and 43 minutes of processor time. The runs of the
+tests listed as known issues in the README fail, so their data is left out
+of the figures above.
 
 8.6 Branches Not Reached
 ------------------------

@@ -103,26 +103,14 @@ failures. Both targets share the builds in `build/verilator`, and Verilator
 skips a build whose sources and options have not changed, so either target
 run after the other only reruns the tests.
 
-The times of the CI targets are listed below. They were measured on the
-8-core machine while other jobs kept it busy (load average about 16), with
-at most three jobs of our own at once, so the processor time is the better
-guide. The equivalence proofs of mutant survivors run in parallel, longest
-first, which shortens `make mutants` wherever cores are free. Their
-processor time is mostly the two compensator proofs.
-
-| Target | Jobs | Wall time | Processor time |
-|---|---|---|---|
-| `make lint` | 1 | 3 s | 3 s |
-| `make elab` | 1 | 0.1 s | 0.1 s |
-| `make test` | 2 | 3.0 min | 10.4 min |
-| `make mutants` | 2 | 7.3 min, of which the proofs 5.5 min | 13.8 min, of which the proofs 11.5 min |
-| `make formal` | one proof file at a time | 1.2 min | 1.3 min |
-| `make coverage`, empty build folder | 3 | 8.1 min | 20.9 min |
-| Total | | 19.7 min | 46.4 min |
-
-The processor time of the whole run is about 46 minutes, so `.ci/run`
-should take about 25 to 35 minutes on two cores and, with the builds and
-proofs spread over eight idle cores, about 10 to 15 minutes.
+The whole of `.ci/run` was timed on a clean clone with an empty HOME on
+this 8-core machine, with the release RTL and every job at its default
+count: 16.1 minutes of wall time and 105 minutes of processor time, of which
+the test list, the mutants with their equivalence proofs and the Verilator
+coverage runs take nearly all. On a 2-core machine the same work takes about
+an hour, inside the two hours that CI allows but past the half hour aimed at.
+The equivalence proofs of mutant survivors run in parallel, longest first,
+and most of their time is the two compensator proofs.
 
 The simulator, synthesis, layout and equivalence tools are named only in
 `tools/`, whose README gives their versions and the step each one runs.
@@ -151,9 +139,9 @@ in each row.
 | Compensator against its double-precision twin, 100,000 unsaturated updates | within 2 LSB | u 0.55 LSB of Q2.22, duty 0.50 LSB of Q0.16 | `make test` (`comp`) |
 | IMON strobe to the end of a pulse over the limit | at most 5 cycles | 2 cycles | `make test` (`top_overload_*`, `top_imon_same_cycle`) |
 | Divider, exhaustive at 10 bits and 200,000 random full-width operands | q x d + r = a, r < d | no error | `make test` (`div_srt4`) |
-| Line coverage of `rtl/` after exclusions, whole test list | at least 90% | COVLINES | `make coverage` |
-| Branch coverage of `rtl/` after exclusions | at least 90% | COVBRANCHES | `make coverage` |
-| Cover points of the test plan | every one hit | COVPOINTS | `make coverage` |
+| Line coverage of `rtl/` after exclusions, whole test list | at least 90% | 99.7% (2580 of 2589) | `make coverage` |
+| Branch coverage of `rtl/` after exclusions | at least 90% | 99.0% (1145 of 1157) | `make coverage` |
+| Cover points of the test plan | every one hit | 75 of 75 | `make coverage` |
 | Synthesis at 2.78 ns, ASAP7 slow corner, by the tool's layout estimate | no negative slack | +10 ps, 77,845 cells, 14,095 registers, 11,118 um2 | `make synth` |
 
 ### Layout
@@ -204,12 +192,12 @@ them, and each is a figure of the plant that misses its limit.
 | Start-up with one and two phases | 36 of the 96 one- and two-phase starts miss a limit, after two revisions of the soft start. In skip mode at 5 A per phase a 0.7 V pre-bias overshoots by up to 31.3 mV (one phase) and 18.2 mV (two), because the hand-over preset gives the duty of continuous conduction to a phase in discontinuous conduction. With skipping off, a phase at 5 A and 400 kHz sinks up to 7.4 A while the output is more than 5 mV over its target, once diode emulation is released. One phase at 400 kHz settles slowly, with mean errors up to -4.9 mV in the 200 us window. At 1 MHz and 13.2 V from 0 V, minimum pulses into a near-zero output ratchet the phase current to 60.7 to 63.5 A, past the 60 A limit of the test (`top_startup_1ph_*`, `top_startup_2ph_*`). Every 8-phase start passes. |
 | Light load in skip mode, one phase | At 0.3 A, below the 5 A range of the static accuracy target, the output settles to +2.2 mV in the test's window (`top_light_skip_2`). |
 | Bank change while the error moves | `top_bank_steady_error` finds the error spanning 287 LSB before its change, over its own 256 LSB bound, while the loop tracks a 10 A/us ramp. `top_bank_switch_2`, which now runs its own seed, sees a 632 LSB mean duty shift when the count goes from 8 to 6 phases. |
-| Overcurrent strobe count | `top_imon_same_cycle` needs 10 over-limit strobes on phase 7 and sees 9. The count follows the noise of the slot bias correction. The latency it measures (2 cycles) holds. |
+| Overcurrent strobe count | `top_imon_same_cycle` needs 10 over-limit strobes on phase 7 with its limit at its own average, and sees 9. The count follows the noise of the slot bias correction. `top_imon_same_cycle_2` sets the limit 1 A below the average and passes (11 strobes, 2 cycles latency). |
 | Unhinted step from skip mode | A 167.6 A step at 19 A/us from light load in skip mode, with the fast path off, undershoots past UV, because the integrator sits at the operating point of diode emulation (`top_random_11`). |
 | Fast path after a load release | With both triggers on, or with the slope trigger at 1 MHz, the fast path re-enters after a 240 A to 120 A release and holds the output low (`top_edge_c_1mhz`, `top_edge_e_1mhz`). With BAL_KI at its upper edge and BAL_LIM 32 the trims vary by 23 LSB rms at 400 kHz, over the test's bound (`top_edge_c_400khz`). The Block Specification, section 5.9, recommends one trigger at a time. |
 | Hold buffers at the ports | Clock tree synthesis adds about 10,700 hold buffers. The 50 ps minimum input delay is counted from the ideal clock at the port, while the tree inserts 180 to 210 ps, so paths from the inputs are padded (`i_rst_n` reaches every register). A minimum input delay that includes the insertion delay of the source clock would remove most of them. |
 | Gate-level tests check the ports only | Under GATE_LEVEL the checker, the cover points and the latency and compensator comparisons are left out, so the netlist runs check Vout, settling, the status and telemetry reads and the fault causes. |
-| Branches not reached | A few branches of `rtl/` are never hit and are not excluded (Test Plan, section 8.6), among them the saturation of the 32-bit phase timers after 11.9 s. |
+| Branches not reached | 12 branches of `rtl/` are never hit and are not excluded, among them the saturation of the 32-bit phase timers after 11.9 s. Runs of known issues are left out of the coverage data. |
 | Soft-start timeout at the top level | No top-level test reaches SS_TIMEOUT. The compensator and protection benches and the formal proof of the causes cover it. |
 
 ## Release
