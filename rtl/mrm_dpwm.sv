@@ -45,7 +45,6 @@ module mrm_dpwm
   localparam int BIAS_IN_W = DUTY_W + 2;
   localparam int BIAS_ERR_W = 10;
   localparam int BIAS_SUM_W = BIAS_ERR_W + PH_IDX_W;
-  localparam int RCP_W = 17;
   localparam int BIAS_CLIP = 128;
 
   localparam int PROD_W = DUTY_W + PERIOD_W;
@@ -264,29 +263,15 @@ module mrm_dpwm
   typedef logic signed [BIAS_IN_W-1:0] bias_in_t;
   typedef logic signed [BIAS_ERR_W-1:0] bias_err_t;
   typedef logic signed [BIAS_SUM_W-1:0] bias_sum_t;
-  typedef logic signed [BIAS_SUM_W+RCP_W:0] bias_err_prod_t;
+  typedef logic signed [BIAS_SUM_W+COUNT_RCP_W:0] bias_err_prod_t;
   typedef logic signed [BIAS_ACC_W+2:0] bias_total_t;
-  typedef logic signed [BIAS_ACC_W+RCP_W+3:0] bias_prod_t;
+  typedef logic signed [BIAS_ACC_W+COUNT_RCP_W+3:0] bias_prod_t;
 
   localparam bias_acc_t BIAS_ACC_MAX = {1'b0, {(BIAS_ACC_W - 1) {1'b1}}};
   localparam bias_acc_t BIAS_ACC_MIN = {1'b1, {(BIAS_ACC_W - 1) {1'b0}}};
   localparam period_t BIAS_SUM_AT = period_t'(2);
   localparam period_t BIAS_MEAN_AT = period_t'(3);
   localparam period_t BIAS_REMOVE_AT = period_t'(4);
-
-  function automatic logic [RCP_W-1:0] count_rcp(input logic [PH_CNT_W-1:0] n);
-    case (n)
-      4'd1:    count_rcp = 17'd65536;
-      4'd2:    count_rcp = 17'd32768;
-      4'd3:    count_rcp = 17'd21845;
-      4'd4:    count_rcp = 17'd16384;
-      4'd5:    count_rcp = 17'd13107;
-      4'd6:    count_rcp = 17'd10923;
-      4'd7:    count_rcp = 17'd9362;
-      4'd8:    count_rcp = 17'd8192;
-      default: count_rcp = '0;
-    endcase
-  endfunction
 
   duty_t          [     NPH-1:0] chan_dp;
   bias_acc_t      [     NPH-1:0] bias_acc_r;
@@ -352,7 +337,7 @@ module mrm_dpwm
   end
 
   assign err_prod = bias_err_prod_t'(err_total) * $signed(
-      {1'b0, count_rcp(err_count)}
+      {1'b0, count_recip(err_count)}
   ) + bias_err_prod_t'(1 <<< (RCP_SHIFT - 1));
 
   // Mean of the switching slots
@@ -366,7 +351,7 @@ module mrm_dpwm
   end
 
   assign bias_prod = bias_prod_t'(bias_total_r) * $signed(
-      {1'b0, count_rcp(n_act_r)}
+      {1'b0, count_recip(n_act_r)}
   ) + bias_prod_t'(1 <<< (RCP_SHIFT - 1));
 
   always_ff @(posedge i_clk) begin

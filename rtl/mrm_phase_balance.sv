@@ -59,23 +59,6 @@ module mrm_phase_balance
 
   typedef logic [STEP_W-1:0] step_t;
 
-  // ---------------------------------------------------------------------------
-  // Reciprocals of the ON count
-  // ---------------------------------------------------------------------------
-  function automatic logic [MUL_B_W-1:0] recip(input logic [PH_CNT_W-1:0] count);
-    case (count)
-      4'd1:    recip = 17'd65536;
-      4'd2:    recip = 17'd32768;
-      4'd3:    recip = 17'd21845;
-      4'd4:    recip = 17'd16384;
-      4'd5:    recip = 17'd13107;
-      4'd6:    recip = 17'd10923;
-      4'd7:    recip = 17'd9362;
-      4'd8:    recip = 17'd8192;
-      default: recip = '0;
-    endcase
-  endfunction
-
   function automatic trim_t clamp_trim(input wide_t value, input logic [14:0] lim);
     wide_t high;
     high = wide_t'({1'b0, lim});
@@ -173,7 +156,7 @@ module mrm_phase_balance
         on_r    <= i_on;
         ramp_r  <= i_ramp;
         integ_r <= i_on & ~trunc_now & {NPH{!i_fast}};
-        recip_r <= recip(PH_CNT_W'($countones(i_on)));
+        recip_r <= MUL_B_W'(count_recip(PH_CNT_W'($countones(i_on))));
         for (int p = 0; p < NPH; p++) begin
           logic signed [DIFF_W-1:0] diff;
           diff = $signed({2'b00, i_share}) - DIFF_W'(i_avg[p]);

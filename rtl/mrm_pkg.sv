@@ -242,6 +242,22 @@ package mrm_pkg;
   localparam int BAL_FRAC     = 8;
   localparam int BAL_GAIN_SHIFT = 10;
   localparam int RCP_SHIFT    = 16;
+  localparam int COUNT_RCP_W  = 17;
+
+  // Reciprocal of a phase count, 2^RCP_SHIFT / n rounded
+  function automatic logic [COUNT_RCP_W-1:0] count_recip(input logic [PH_CNT_W-1:0] n);
+    case (n)
+      4'd1:    return 17'd65536;
+      4'd2:    return 17'd32768;
+      4'd3:    return 17'd21845;
+      4'd4:    return 17'd16384;
+      4'd5:    return 17'd13107;
+      4'd6:    return 17'd10923;
+      4'd7:    return 17'd9362;
+      4'd8:    return 17'd8192;
+      default: return '0;
+    endcase
+  endfunction
 
   typedef enum logic [2:0] {
     PH_OFF      = 3'd0,
