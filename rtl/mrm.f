@@ -1,4 +1,5 @@
 rtl/mrm_pkg.sv
+rtl/mrm_axil_pkg.sv
 rtl/mrm_reg_pkg.sv
 rtl/mrm_sync.sv
 rtl/mrm_rst_sync.sv

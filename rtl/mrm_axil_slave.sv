@@ -3,7 +3,7 @@
 // =============================================================================
 
 module mrm_axil_slave
-  import mrm_reg_pkg::*;
+  import mrm_axil_pkg::*;
 (
     input  logic        i_clk,
     input  logic        i_rst_n,

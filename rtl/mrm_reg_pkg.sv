@@ -6,16 +6,16 @@ package mrm_reg_pkg;
 
   import mrm_pkg::*;
 
-  localparam int ADDR_W = 12;
-  localparam int DATA_W = 32;
+  // Bus widths and responses of the shared slave
+  localparam int ADDR_W = mrm_axil_pkg::ADDR_W;
+  localparam int DATA_W = mrm_axil_pkg::DATA_W;
 
-  typedef logic [ADDR_W-1:0] addr_t;
-  typedef logic [DATA_W-1:0] data_t;
+  typedef mrm_axil_pkg::addr_t addr_t;
+  typedef mrm_axil_pkg::data_t data_t;
 
-  // AXI responses
-  localparam logic [1:0] RESP_OKAY   = 2'b00;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
-  localparam logic [1:0] RESP_DECERR = 2'b11;
+  localparam logic [1:0] RESP_OKAY   = mrm_axil_pkg::RESP_OKAY;
+  localparam logic [1:0] RESP_SLVERR = mrm_axil_pkg::RESP_SLVERR;
+  localparam logic [1:0] RESP_DECERR = mrm_axil_pkg::RESP_DECERR;
 
   // ---------------------------------------------------------------------------
   // Register access helpers
@@ -23,11 +23,11 @@ package mrm_reg_pkg;
   // The helpers take whole addresses and words and use only some bits of them
   // verilator lint_off UNUSEDSIGNAL
   function automatic data_t strobe_mask(logic [3:0] strb);
-    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+    return mrm_axil_pkg::strobe_mask(strb);
   endfunction
 
   function automatic data_t merge(data_t old_word, data_t new_word, data_t mask);
-    return (old_word & ~mask) | (new_word & mask);
+    return mrm_axil_pkg::merge(old_word, new_word, mask);
   endfunction
 
   function automatic logic [PH_IDX_W-1:0] phase_of(addr_t addr);

@@ -10,11 +10,12 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top fv_phase_drive mrm_pkg.sv mrm_reg_pkg.sv mrm_sync.sv mrm_phase_ctrl.sv mrm_protect.sv mrm_dpwm_chan.sv fv_phase_drive.sv
+read_slang -D FORMAL -D SYNTHESIS --top fv_phase_drive mrm_pkg.sv mrm_axil_pkg.sv mrm_reg_pkg.sv mrm_sync.sv mrm_phase_ctrl.sv mrm_protect.sv mrm_dpwm_chan.sv fv_phase_drive.sv
 prep -top fv_phase_drive
 
 [files]
 ../../rtl/mrm_pkg.sv
+../../rtl/mrm_axil_pkg.sv
 ../../rtl/mrm_reg_pkg.sv
 ../../rtl/mrm_sync.sv
 ../../rtl/mrm_phase_ctrl.sv

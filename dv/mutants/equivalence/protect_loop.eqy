@@ -6,13 +6,13 @@
 # value. The one partition then compares next state and outputs for every
 # state, reachable or not, in a single solver run.
 [gold]
-read_slang -D SYNTHESIS --top mrm_protect gold/rtl/mrm_pkg.sv gold/rtl/mrm_reg_pkg.sv gold/rtl/mrm_protect.sv
+read_slang -D SYNTHESIS --top mrm_protect gold/rtl/mrm_pkg.sv gold/rtl/mrm_axil_pkg.sv gold/rtl/mrm_reg_pkg.sv gold/rtl/mrm_protect.sv
 prep -top mrm_protect
 dffunmap
 expose -dff -evert-dff
 
 [gate]
-read_slang -D SYNTHESIS --top mrm_protect gate/rtl/mrm_pkg.sv gate/rtl/mrm_reg_pkg.sv gate/rtl/mrm_protect.sv
+read_slang -D SYNTHESIS --top mrm_protect gate/rtl/mrm_pkg.sv gate/rtl/mrm_axil_pkg.sv gate/rtl/mrm_reg_pkg.sv gate/rtl/mrm_protect.sv
 prep -top mrm_protect
 dffunmap
 expose -dff -evert-dff
