@@ -18,6 +18,7 @@ FIGURE_KEYS = {
     "area": [
         "logic_cells",
         "physical_cells",
+        "hold_buffers",
         "cell_area_um2",
         "core_area_um2",
         "die_area_um2",
@@ -149,6 +150,7 @@ def main():
     print("Layout of mrm_top")
     print(f"  cells                  {area['logic_cells']:.0f} logic, "
           f"{area['physical_cells']:.0f} tap and fill")
+    print(f"  hold buffers           {area['hold_buffers']:.0f}")
     print(f"  cell area              {area['cell_area_um2']:.1f} um2")
     print(f"  core area              {area['core_area_um2']:.1f} um2 "
           f"(die {area['die_area_um2']:.1f} um2)")

@@ -26,6 +26,7 @@ foreach corner $::env(CORNERS) {
 set block [ord::get_db_block]
 set logic_cells 0
 set physical_cells 0
+set hold_buffers 0
 set cell_area 0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
@@ -34,6 +35,9 @@ foreach inst [$block getInsts] {
     continue
   }
   incr logic_cells
+  if { [string match hold* [$inst getName]] } {
+    incr hold_buffers
+  }
   set cell_area [expr { $cell_area + [$master getWidth] * [$master getHeight] }]
 }
 set dbu [$block getDbUnitsPerMicron]
@@ -46,6 +50,7 @@ set die_area [expr { double([$die dx]) * [$die dy] / ($dbu * $dbu) }]
 section $figures area
 puts $figures [format "%-24s %d" logic_cells $logic_cells]
 puts $figures [format "%-24s %d" physical_cells $physical_cells]
+puts $figures [format "%-24s %d" hold_buffers $hold_buffers]
 puts $figures [format "%-24s %.1f" cell_area_um2 $cell_area]
 puts $figures [format "%-24s %.1f" core_area_um2 $core_area]
 puts $figures [format "%-24s %.1f" die_area_um2 $die_area]
