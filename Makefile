@@ -3,10 +3,13 @@
 # =============================================================================
 
 RTL_F       := rtl/mrm.f
+DPC_RTL_F   := rtl/mrm_dpc.f
 SYN_SDC     := syn/mrm_top.sdc
+DPC_SYN_SDC := syn/mrm_dpc_top.sdc
 PNR_CONFIG  := syn/config.mk
 BUILD       := build
 SYNTH_DIR   := $(BUILD)/synth
+SYNTH_DPC_DIR := $(BUILD)/synth_dpc
 PNR_DIR     := $(BUILD)/pnr
 PNR_RESULTS := $(PNR_DIR)/results/asap7/mrm_top/base
 PNR_REPORTS := $(PNR_DIR)/reports/asap7/mrm_top/base
@@ -26,16 +29,18 @@ timed = mkdir -p $(WALL_TIME) && /usr/bin/time -f '$(1) %e s' -o $(WALL_TIME)/$(
 
 include tools/tools.mk
 
-.PHONY: all lint test test-verilator coverage elab synth pnr equiv gls mutants formal clean
+.PHONY: all lint test test-verilator coverage elab synth synth-dpc pnr equiv gls mutants formal clean
 
 all: lint test elab
 
 # ---------------------------------------------------------------------------
-# Lint: Verilator and slang on the shipped file list
+# Lint: Verilator and slang on each shipped file list
 # ---------------------------------------------------------------------------
 lint:
 	verilator --lint-only -Wall --top-module mrm_top rtl/lint_waivers.vlt -f $(RTL_F)
 	slang --top mrm_top -Werror -f $(RTL_F)
+	verilator --lint-only -Wall --top-module mrm_dpc_top -f $(DPC_RTL_F)
+	slang --top mrm_dpc_top -Werror -f $(DPC_RTL_F)
 
 # ---------------------------------------------------------------------------
 # Tests: unit benches and top-level tests, in parallel
@@ -69,6 +74,7 @@ formal:
 # ---------------------------------------------------------------------------
 elab:
 	$(ELAB_CMD)
+	$(ELAB_DPC_CMD)
 
 # ---------------------------------------------------------------------------
 # Synthesis and timing at the slow corner
@@ -77,6 +83,11 @@ synth:
 	rm -rf $(SYNTH_DIR)
 	mkdir -p $(SYNTH_DIR)
 	$(call timed,synth) $(SYNTH_CMD) 2>&1 | tee $(SYNTH_DIR)/synth.log
+
+synth-dpc:
+	rm -rf $(SYNTH_DPC_DIR)
+	mkdir -p $(SYNTH_DPC_DIR)
+	$(call timed,synth-dpc) $(SYNTH_DPC_CMD) 2>&1 | tee $(SYNTH_DPC_DIR)/synth.log
 
 # ---------------------------------------------------------------------------
 # Layout at the WC and BC corners, proof of the routed netlist, figures

@@ -1,0 +1,30 @@
+# =============================================================================
+# mrm_dpc_top.sdc : DPC clock and port constraints, ASAP7 (ps)
+# =============================================================================
+
+set clock_period 2780
+set port_max     [expr {0.30 * $clock_period}]
+set port_min     50
+set tree_latency 190
+
+create_clock -name clk -period $clock_period [get_ports i_clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Port delays are referenced to a virtual clock that arrives as late as the
+# estimated clock tree insertion, so that port paths see the same clock
+# arrival as register paths and are not padded for hold.
+create_clock -name port_clk -period $clock_period
+set_clock_latency -source $tree_latency [get_clocks port_clk]
+set_clock_uncertainty 50 [get_clocks port_clk]
+
+# Port budgets, every data input including i_rst_n
+set data_inputs [delete_from_list [all_inputs] [get_ports {i_clk i_alert}]]
+set_input_delay  -max $port_max -clock port_clk $data_inputs
+set_input_delay  -min $port_min -clock port_clk $data_inputs
+set_output_delay -max $port_max -clock port_clk [all_outputs]
+set_output_delay -min $port_min -clock port_clk [all_outputs]
+
+# The alert is asynchronous and enters through the synchronizer wrapper
+set_input_delay  -max $port_max -clock port_clk [get_ports i_alert]
+set_input_delay  -min $port_min -clock port_clk [get_ports i_alert]
+set_false_path -from [get_ports i_alert]
