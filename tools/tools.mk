@@ -13,6 +13,8 @@ SIM_VERSION   := $(shell poppy --version 2>/dev/null | head -n 1)
 # ---------------------------------------------------------------------------
 ELAB_CMD       = gatesyn lint --top mrm_top --rules chip --no-latches --no-async \
                  --rising-only --no-three-state -f $(RTL_F)
+ELAB_DPC_CMD   = gatesyn lint --top mrm_dpc_top --rules chip --no-latches --no-async \
+                 --rising-only --no-three-state -f $(DPC_RTL_F)
 
 # ---------------------------------------------------------------------------
 # Synthesis at the slow corner
@@ -30,6 +32,13 @@ SYNTH_CMD      = gatesyn --top mrm_top $(addprefix --lib ,$(ASAP7_WC_LIBS)) \
                  --sdc $(SYN_SDC) --same-polarity --threads $(NPROC) \
                  --stat $(SYNTH_DIR)/cells.txt --stages $(SYNTH_DIR)/stages \
                  -o $(SYNTH_DIR)/mrm_top.v -f $(RTL_F)
+
+SYNTH_DPC_CMD  = gatesyn --top mrm_dpc_top $(addprefix --lib ,$(ASAP7_WC_LIBS)) \
+                 --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
+                 --dont-use 'SDF*' --dont-use 'ICG*' \
+                 --sdc $(DPC_SYN_SDC) --same-polarity --threads $(NPROC) \
+                 --stat $(SYNTH_DPC_DIR)/cells.txt \
+                 -o $(SYNTH_DPC_DIR)/mrm_dpc_top.v -f $(DPC_RTL_F)
 
 # ---------------------------------------------------------------------------
 # Layout: the stock ASAP7 flow on the synthesized netlist
