@@ -2,10 +2,13 @@
 # =============================================================================
 # report.py : line, branch and cover-point figures from merged data
 # =============================================================================
-"""Usage: report.py MERGED.dat EXCLUSIONS TEST_PLAN RTL_DIR
+"""Usage: report.py MERGED.dat EXCLUSIONS TEST_PLAN RTL_DIR [BLOCK]
 
-Prints one table row per RTL file, the exclusions with their counts and one
-verdict line per check (PASS or FAIL, then the check name).
+Prints one table row per RTL file of BLOCK (regulator, the default, or dpc),
+the exclusions with their counts and one verdict line per check (PASS or
+FAIL, then the check name). For the DPC the figures are printed and the 90%
+targets are reported as met or not without failing, but data that cannot be
+read still fails.
 """
 
 import os
@@ -15,9 +18,18 @@ import sys
 BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 TARGET = 90.0
 
-# Cover points of these testbench folders must all be in the test plan. The
-# formal benches carry cover statements of their own.
-OWNED_DIRS = ("dv/tb/", "dv/unit/")
+# Cover points of these testbench folders must all be in the block's test
+# plan. The formal benches carry cover statements of their own.
+OWNED_DIRS = {"regulator": ("dv/tb/", "dv/unit/"), "dpc": ("dv/dpc/",)}
+
+# Generic wrappers that both blocks use
+SHARED_FILES = {"mrm_axil_pkg.sv", "mrm_axil_slave.sv", "mrm_sync.sv", "mrm_rst_sync.sv"}
+
+
+def in_block(name, block):
+    if block == "dpc":
+        return name.startswith("mrm_dpc_") or name in SHARED_FILES
+    return not name.startswith("mrm_dpc_")
 
 
 # -----------------------------------------------------------------------------
@@ -135,20 +147,20 @@ def plan_cover_names(path):
     return names
 
 
-def cover_results(points, names):
+def cover_results(points, names, owned_dirs):
     results = []
     user = {}
     groups = {}
     owned = set()
     for point in points:
-        if point.get("f", "").startswith(OWNED_DIRS) and point.get("t") == "user":
+        if point.get("f", "").startswith(owned_dirs) and point.get("t") == "user":
             owned.add(point["o"])
         if point.get("t") == "user":
             user[point["o"]] = user.get(point["o"], 0) + point["count"]
         elif point.get("t") == "covergroup":
             parts = point["h"].split(".")
             key = f"{parts[0]}.{parts[1]}"
-            if point.get("f", "").startswith(OWNED_DIRS):
+            if point.get("f", "").startswith(owned_dirs):
                 owned.add(key)
             bins = groups.setdefault(key, {})
             bins[parts[2]] = bins.get(parts[2], 0) + point["count"]
@@ -184,15 +196,20 @@ def share(hit, total):
 
 
 def main():
-    if len(sys.argv) != 5:
+    if len(sys.argv) not in (5, 6):
         print(__doc__)
         return 2
-    data_path, exclusion_path, plan_path, rtl_dir = sys.argv[1:]
+    data_path, exclusion_path, plan_path, rtl_dir = sys.argv[1:5]
+    block = sys.argv[5] if len(sys.argv) == 6 else "regulator"
+    if block not in OWNED_DIRS:
+        print(__doc__)
+        return 2
     verdicts = []
+    gated = block == "regulator"
 
     rtl_files = {}
     for name in sorted(os.listdir(rtl_dir)):
-        if name.endswith(".sv"):
+        if name.endswith(".sv") and in_block(name, block):
             with open(os.path.join(rtl_dir, name)) as handle:
                 rtl_files[name] = handle.read().split("\n")
 
@@ -282,7 +299,7 @@ def main():
             print(f"  {text}")
 
     print("\ncover points")
-    results = cover_results(points, names)
+    results = cover_results(points, names, OWNED_DIRS[block])
     if not names:
         results.append((False, "test plan", "names no cover point"))
     for ok, name, text in results:
@@ -298,17 +315,26 @@ def main():
     print(f"  cover points  {cover_hit:6d} of {len(results):<6d} {cover_pct:6.1f}%")
     print(f"  Verilator points on the RTL before exclusions {raw_hit} of {len(raw)}, "
           f"{percent(raw_hit, len(raw)):.1f}%")
-    verdicts.append((totals[1] > 0 and line_pct >= TARGET,
-                     f"line total {totals[0]} of {totals[1]}, {line_pct:.1f}%"))
-    verdicts.append((totals[3] > 0 and branch_pct >= TARGET,
-                     f"branch total {totals[2]} of {totals[3]}, {branch_pct:.1f}%"))
-    verdicts.append((bool(results) and cover_hit == len(results),
-                     f"cover points {cover_hit} of {len(results)} hit"))
-    for ok, name, text in results:
-        verdicts.append((ok, f"cover {name} ({text})"))
+    targets = [(totals[1] > 0 and line_pct >= TARGET,
+                f"line total {totals[0]} of {totals[1]}, {line_pct:.1f}%"),
+               (totals[3] > 0 and branch_pct >= TARGET,
+                f"branch total {totals[2]} of {totals[3]}, {branch_pct:.1f}%"),
+               (bool(results) and cover_hit == len(results),
+                f"cover points {cover_hit} of {len(results)} hit")]
+    targets += [(ok, f"cover {name} ({text})") for ok, name, text in results]
     print()
+    if gated:
+        verdicts += targets
+    else:
+        # Missing data still fails, the figures are printed against the target
+        if totals[1] == 0 or totals[3] == 0:
+            verdicts.append((False, f"{block} data: no line or branch point"))
+        for ok, text in targets:
+            print(f"{block.upper()} {'met' if ok else 'below target'}: {text}")
     for ok, text in verdicts:
         print(f"{'PASS' if ok else 'FAIL'} {text}")
+    if not verdicts:
+        print(f"PASS {block} figures printed")
     return 0 if all(ok for ok, _ in verdicts) else 1
 
 

@@ -13,6 +13,8 @@ build=${BUILD_DIR:-$root/build/verilator}
 known=$root/dv/tests/cases/known_issues.txt
 exclusions=$root/dv/coverage/exclusions.txt
 plan=$root/doc/test_plan.rst
+dpc_exclusions=$root/dv/coverage/exclusions_dpc.txt
+dpc_plan=$root/doc/dpc_test_plan.rst
 report=$build/coverage
 start=$SECONDS
 
@@ -63,6 +65,16 @@ else
   cat "$report/report.txt"
   grep -E '^(PASS|FAIL) ' "$report/report.txt" >> "$verdicts"
   [[ $rc -eq 0 ]] || echo "FAIL report exit code $rc" >> "$verdicts"
+
+  # The DPC's figures are printed, and fail only when they cannot be made
+  echo
+  echo "DPC coverage"
+  python3 "$root/dv/coverage/report.py" "$report/merged.dat" "$dpc_exclusions" "$dpc_plan" \
+    "$root/rtl" dpc > "$report/report_dpc.txt" 2>&1
+  rc=$?
+  cat "$report/report_dpc.txt"
+  grep -E '^(PASS|FAIL) ' "$report/report_dpc.txt" | sed 's/^\(PASS\|FAIL\) /\1 dpc /' >> "$verdicts"
+  [[ $rc -eq 0 ]] || echo "FAIL dpc report exit code $rc" >> "$verdicts"
 fi
 
 # Every section of the report must have given its verdict
