@@ -1,0 +1,13 @@
+dv/dpc/tb/mrm_dpc_dpi_pkg.sv
+dv/dpc/tb/mrm_dpc_tb_pkg.sv
+dv/dpc/tb/mrm_dpc_axil_master.sv
+dv/dpc/tb/mrm_dpc_drivers.sv
+dv/dpc/tb/mrm_dpc_model_checker.sv
+dv/dpc/tb/mrm_dpc_port_checker.sv
+dv/dpc/tb/mrm_dpc_test_lib.sv
+dv/dpc/tb/mrm_dpc_tests_regs.sv
+dv/dpc/tb/mrm_dpc_tests_droop.sv
+dv/dpc/tb/mrm_dpc_tests_cap.sv
+dv/dpc/tb/mrm_dpc_tests_throttle.sv
+dv/dpc/tb/mrm_dpc_tests_random.sv
+dv/dpc/tb/tb_dpc_top.sv
