@@ -251,12 +251,12 @@ module tb_dpc;
 
   function automatic longint default_budget(input string name);
     case (name)
-      "dpc_pl1":    return 12_000_000;
-      "dpc_pl2":    return 3_000_000;
-      "dpc_dp4":    return 20_000_000;
-      "dpc_dp3":    return 6_000_000;
-      "dpc_dp5":    return 3_000_000;
-      "dpc_random": return 2_000_000;
+      "pl1":    return 4_000_000;
+      "pl2":    return 2_000_000;
+      "dp4":    return 12_000_000;
+      "dp3":    return 4_000_000;
+      "dp5":    return 1_000_000;
+      "random": return 1_000_000;
       default:      return 1_000_000;
     endcase
   endfunction
