@@ -652,15 +652,13 @@ static uint32_t commit(state_t *ns, const state_t *s, int nc)
     }
 
     if (op->ctrl & CTRL_ICC_EN) {
-      int64_t c    = s->icc_demand;
+      int64_t c    = s->icc_demand < dmax ? s->icc_demand : dmax;
       int64_t i    = op->curr;
       int64_t step = op->icc_step;
       if (i > (int64_t)op->icc_limit)
         c = c + step < dmax ? c + step : dmax;
       else if (i < (int64_t)op->icc_limit - (int64_t)op->icc_hyst)
         c = c - step > 0 ? c - step : 0;
-      else
-        c = c < dmax ? c : dmax;
       ns->icc_demand = (uint32_t)c;
     } else {
       ns->icc_demand = 0;
@@ -875,7 +873,7 @@ static void edge(state_t *s, const inputs_t *in, const access_t *acc, int count,
   uint32_t en       = s->ctrl & CTRL_EN;
   int      all_zero = 1;
   for (int c = 0; c < nc; c++)
-    if (s->level[c] != 0) all_zero = 0;
+    if (s->level[c] != 0 || droop_level(s, c) != 0) all_zero = 0;
 
   switch (s->state) {
   case DPC_STATE_OFF:   ns.state = en ? DPC_STATE_ON : DPC_STATE_OFF; break;

@@ -27,6 +27,8 @@
 #define PL1_LIMIT    0x058
 #define PL1_KP       0x05C
 #define PL1_KI       0x060
+#define ICC_LIMIT    0x070
+#define ICC_HYST     0x074
 #define ICC_STEP     0x078
 #define OFFSET0      0x080
 #define CLUSTER0     0x0C0
@@ -35,6 +37,7 @@
 #define AVG_SHORT    0x108
 #define CAP_DEMAND   0x114
 #define PL1_DEMAND   0x118
+#define ICC_DEMAND   0x120
 #define DMAX         0x124
 #define OVERRUNS     0x128
 #define INTERVAL     0x130
@@ -47,6 +50,7 @@
 #define EN       0x01
 #define DROOP_EN 0x02
 #define PL1_EN   0x04
+#define ICC_EN   0x10
 
 // =============================================================================
 // Checking
@@ -226,6 +230,47 @@ static void test_pi(void)
   // A disabled limiter clears its integrator and demand
   write(CTRL, 0);
   pl1_update(6144, 6400, 0, 0, "pi disabled");
+}
+
+// =============================================================================
+// Current limiter
+// =============================================================================
+
+static void icc_update(int curr, int64_t expected, const char *what)
+{
+  strobe(6144, curr);
+  until_commit(40);
+  check(what, read(ICC_DEMAND), expected);
+  step(4);
+}
+
+static void test_icc(void)
+{
+  start(8, 16);
+  write(ICC_LIMIT, 6000);
+  write(ICC_HYST, 100);
+  write(ICC_STEP, 50);
+  write(CTRL, ICC_EN);
+
+  icc_update(6400, 50, "icc up 1");
+  icc_update(6400, 100, "icc up 2");
+  icc_update(6400, 150, "icc up 3");
+  icc_update(5950, 150, "icc inside hysteresis");
+  icc_update(5899, 100, "icc down");
+  check("icc cause", (read(CAUSE) >> 13) & 1, 1);
+
+  // DMAX 32 clamps the old demand first, so one step down reaches 0
+  write(CEIL0, 2);
+  icc_update(5000, 0, "icc down after DMAX drop");
+  write(CEIL0, 256);
+  icc_update(6400, 50, "icc up again");
+  write(CEIL0, 2);
+  icc_update(5950, 32, "icc hold after DMAX drop");
+  check("icc cap demand", read(CAP_DEMAND), 32);
+
+  // A hysteresis above the limit never steps down
+  write(ICC_HYST, 7000);
+  icc_update(0, 32, "icc wide hysteresis");
 }
 
 // =============================================================================
@@ -511,6 +556,7 @@ int main(int argc, char **argv)
 
   test_split();
   test_pi();
+  test_icc();
   test_average();
   test_energy();
   test_overrun();
