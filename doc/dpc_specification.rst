@@ -399,5 +399,142 @@ Interface Specification. A THRESH write is refused unless TH1 >= TH2 >= TH3.
 9 Recommended Settings
 ======================
 
-The settings that meet the power-cap targets in the plant model are measured
-and given here with the stable range of each limiter's gains.
+9.1 Plant
+---------
+
+The power-cap settings were worked out on the plant model of the verification
+environment, which stands for a die of 16 clusters and 8 droop sensors on one
+rail. The plant is stepped once per clock cycle. A cluster draws an idle
+current plus an active current times its workload (0 to 1) in every cycle in
+which its issue enable is high, both scaled with the die voltage. The
+regulator is a source with a first-order response and a load line, and it
+feeds the die capacitance through the package inductance and resistance.
+Each sensor sees the die voltage less the grid drop of the mean current of
+its clusters (clusters c with ``c * NS / NC = s``). The parameters are listed
+below.
+
+==========================  =================  ================================
+Parameter                   Value              Note
+==========================  =================  ================================
+Cluster current             1 A + 10 A x work  At 0.75 V, scaled with voltage
+Regulator set point         0.800 V            At no load
+Regulator load line         0.10 mOhm
+Regulator time constant     2 us
+Package inductance          0.633 pH           Resonance with the die at
+                                               100 MHz
+Package resistance          0.15 mOhm          Q of about 2.6
+Die capacitance             4.0 uF
+Sensor grid drop            0.4 mOhm           Per ampere of mean cluster
+                                               current
+Sensor offset               1 code             Standard deviation, fixed per
+                                               sensor and seed
+Sensor noise                0.5 code           Standard deviation per sample
+Sensor code                 (V - 0.5 V) / 2    Rounded down, clamped to 0..255
+                            mV
+Telemetry period            360 cycles         1 us
+Telemetry noise             0.5 mV, 0.25 A     Standard deviation, then
+                                               rounded to the formats of
+                                               section 3
+==========================  =================  ================================
+
+The telemetry reports the regulator output voltage and the package current.
+At full work on every cluster the rail carries 177 A and 139 W, and the die
+sits at 0.756 V. A step of every cluster from no work to full work takes the
+die from 0.796 V down to 0.723 V in the first droop, 33 mV below its loaded
+level.
+
+9.2 Loop analysis
+-----------------
+
+A limiter is analysed per strobe update n, with the average exponent k,
+``alpha = 2^-k`` and ``beta = 1 - alpha``:
+
+* ``a[n] = a[n-1] + alpha * (P[n] - a[n-1])``,
+* ``P[n] = P0 - G * D[n-1]``, because a demand commits 33 edges after its
+  strobe is captured, well before the next strobe,
+* ``D[n] = Kp * e[n] + Q[n]`` and ``Q[n] = Q[n-1] + Ki * e[n]``, with
+  ``Kp = kp / 4096`` and ``Ki = ki / 65536`` in cluster-levels per power LSB.
+
+G is the plant gain from demand to power in power LSB per cluster-level. It
+was measured on the plant with one class of 16 clusters: 7.31 at full work,
+6.83 at the PL1 operating point and 6.28 at the PL2 burst below. The
+characteristic polynomial of the loop is
+
+``z^2 + (G * alpha * (Kp + Ki) - 1 - beta) * z + (beta - G * alpha * Kp)``
+
+and the Jury conditions make the limiter stable for every ki above 0 with
+
+``32 * kp + ki < 2^17 * (2 - alpha) / (G * alpha)``.
+
+The bound falls as G rises, so it is given below for the largest gain of the
+plant (7.31). A ki of 0 leaves a proportional limiter with a steady error.
+
+=====  ====================  =================================================
+k      Bound on 32 kp + ki   Note
+=====  ====================  =================================================
+2      125,548
+3      269,031
+4      555,998               kp at most 17,118 with ki 8192
+5      1,129,931
+6..20  above 2,162,655       Every kp and ki of the register range is stable
+=====  ====================  =================================================
+
+Because the integrator and the demand are clamped (section 6.4), a gain pair
+beyond the bound does not diverge. The demand then swings between 0 and DMAX
+at the strobe rate.
+
+9.3 Recommended settings
+------------------------
+
+The recommended settings are listed below. The PL2 pair puts both closed-loop
+poles on the real axis at 0.87 and 0.63, inside the short-average pole of
+0.9375, so the short average settles at the rate of its own filter once it has
+crossed the limit. The PL1 pair puts the poles at 0.998 and 0.988, a slowest
+time constant of about 470 updates against the 1,024 of the long average.
+Both pairs are at a quarter or less of the bound of section 9.2.
+
+===========  ========  ===========================================
+Register     Value     Note
+===========  ========  ===========================================
+AVG_K        0x0A04    K_SHORT 4 (16 us), K_LONG 10 (1.02 ms)
+PL1_KP       8192
+PL1_KI       256
+PL2_KP       4096
+PL2_KI       8192
+===========  ========  ===========================================
+
+9.4 Measured results
+--------------------
+
+The targets were checked on the plant with the model of sections 4 to 8 in
+closed loop (test ``dpc_model_loop``, seeds 1 to 3). For PL1 the workload of
+every cluster offers 130 W against a PL1 of 100 W from reset. For PL2 the
+workload offers 60 W until the short average has settled and then 120 W
+against a PL2 of 80 W. The results are listed below.
+
+=======================================  ===========  ======================
+Check                                    Target       Measured
+=======================================  ===========  ======================
+PL1, AVG_LONG from 5 long time           within 1 %   0.012 % to 0.016 %
+constants on, off PL1
+PL1, highest AVG_LONG                                 101.6 W
+PL2, AVG_SHORT from 3 short time         at most 2 %  0.58 % to 0.81 %
+constants after the burst, over PL2
+PL2, highest AVG_SHORT                                84.3 W
+=======================================  ===========  ======================
+
+The stability bound was checked on the same PL2 case at K_SHORT 4 by the
+swing of the cap demand over the last quarter of a run of 640 updates, as
+listed below.
+
+=======  =======  ===============  ============
+kp       ki       32 kp + ki       Demand swing
+=======  =======  ===============  ============
+4096     8192     139,264          243
+16384    16384    540,672          1,667
+20000    16384    656,384          3,164
+24000    4096     772,096          4,096
+=======  =======  ===============  ============
+
+At the burst operating point (G of 6.28) the bound is 646,805, so the last
+two pairs are beyond it and their demand swings across most of DMAX.
