@@ -245,7 +245,7 @@ void dpc_plant_step(int32_t issue_en)
     int    q    = (int)floor(code);
     q = q < 0 ? 0 : q > 255 ? 255 : q;
     if (p.sns_rate >= 1.0 || uniform() < p.sns_rate) out_sns_valid |= 1 << s;
-    out_sns_code |= (int64_t)q << (8 * s);
+    out_sns_code = (int64_t)((uint64_t)out_sns_code | ((uint64_t)q << (8 * s)));
   }
 
   // Telemetry, every tlm_period cycles from tlm_phase

@@ -797,7 +797,7 @@ static void edge(state_t *s, const inputs_t *in, const access_t *acc, int count,
       ns.thc[i][j] = (int)field(s->thresh, 8 * j, 8) - sext(s->offset[i], 8);
 
     ns.sns_valid_r[i] = (in->sns_valid >> i) & 1;
-    ns.sns_code_r[i]  = (int)((in->sns_code >> (8 * i)) & 0xFF);
+    ns.sns_code_r[i]  = (int)(((uint64_t)in->sns_code >> (8 * i)) & 0xFF);
   }
 
   for (int c = 0; c < nc; c++) {
