@@ -226,19 +226,22 @@ module mrm_dpc_axil_master
   // Master-side rules
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // The reset term is in the property rather than in disable iff, because
+  // the reset input changes at the same edge and disable iff sees its new value
   a_awvalid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_awvalid && !i_awready |=> o_awvalid && $stable(o_awaddr))
+  assert property (@(posedge i_clk)
+      i_rst_n && o_awvalid && !i_awready |=> !i_rst_n || (o_awvalid && $stable(o_awaddr)))
   else check(0, "master dropped awvalid or moved awaddr before awready");
 
   a_wvalid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wvalid && !i_wready |=> o_wvalid && $stable(o_wdata) && $stable(o_wstrb))
+  assert property (@(posedge i_clk)
+      i_rst_n && o_wvalid && !i_wready |=>
+      !i_rst_n || (o_wvalid && $stable(o_wdata) && $stable(o_wstrb)))
   else check(0, "master dropped wvalid or moved wdata before wready");
 
   a_arvalid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_arvalid && !i_arready |=> o_arvalid && $stable(o_araddr))
+  assert property (@(posedge i_clk)
+      i_rst_n && o_arvalid && !i_arready |=> !i_rst_n || (o_arvalid && $stable(o_araddr)))
   else check(0, "master dropped arvalid or moved araddr before arready");
 `endif
 

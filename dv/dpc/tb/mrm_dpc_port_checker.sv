@@ -18,6 +18,7 @@ module mrm_dpc_port_checker
     input logic            i_axil_wvalid,
     input logic            o_axil_wready,
     input data_t           i_axil_wdata,
+    input logic   [   3:0] i_axil_wstrb,
     input logic            o_axil_bvalid,
     input logic            i_axil_bready,
     input logic   [   1:0] o_axil_bresp,
@@ -45,83 +46,101 @@ module mrm_dpc_port_checker
   // ---------------------------------------------------------------------------
   // Release settings seen on the bus
   // ---------------------------------------------------------------------------
-  addr_t       aw_addr_r;
-  bit          aw_held;
-  data_t       w_data_r;
-  bit          w_held;
+  // A write is applied when its response rises, which is two edges after it
+  // took effect, so the next fall of every cluster after a change is not
+  // timed.
+  addr_t       aw_queue      [$];
+  data_t       w_data_queue  [$];
+  logic  [3:0] w_strb_queue  [$];
+  bit          bvalid_prev;
+  bit          bready_prev;
+  data_t       hold_word;
+  data_t       release_word;
   int unsigned hold_cfg;
   int unsigned step_cfg;
   int unsigned interval_cfg;
   int unsigned step_prev;
-  bit          release_changed;
+  int unsigned release_epoch = 0;
 
   always @(posedge i_clk) begin
+    addr_t addr;
+    data_t data;
+    data_t mask;
     if (!i_rst_n) begin
-      aw_held         <= 0;
-      w_held          <= 0;
-      hold_cfg        <= RST_HOLD;
-      step_cfg        <= RST_RELEASE_STEP;
-      step_prev       <= RST_RELEASE_STEP;
-      interval_cfg    <= RST_RELEASE_INT;
-      release_changed <= 0;
+      aw_queue.delete();
+      w_data_queue.delete();
+      w_strb_queue.delete();
+      bvalid_prev     = 0;
+      bready_prev     = 0;
+      hold_word       = data_t'(RST_HOLD);
+      release_word    = {RST_RELEASE_INT, 7'h0, RST_RELEASE_STEP};
+      step_prev       = RST_RELEASE_STEP;
     end else begin
-      if (i_axil_awvalid && o_axil_awready) begin
-        aw_addr_r <= i_axil_awaddr;
-        aw_held   <= 1;
-      end
-      if (i_axil_wvalid && o_axil_wready) begin
-        w_data_r <= i_axil_wdata;
-        w_held   <= 1;
-      end
-      if (o_axil_bvalid && i_axil_bready) begin
-        aw_held <= 0;
-        w_held  <= 0;
-        if (o_axil_bresp == RESP_OKAY && aw_held && w_held) begin
-          if (aw_addr_r == DA_HOLD) begin
-            hold_cfg        <= w_data_r[HOLD_W-1:0];
-            release_changed <= 1;
+      if (o_axil_bvalid && (!bvalid_prev || bready_prev) && aw_queue.size() > 0 &&
+          w_data_queue.size() > 0) begin
+        addr = aw_queue.pop_front();
+        data = w_data_queue.pop_front();
+        mask = strobe_mask(w_strb_queue.pop_front());
+        if (o_axil_bresp == RESP_OKAY) begin
+          if ({addr[ADDR_W-1:2], 2'b00} == DA_HOLD) begin
+            hold_word       = merge(hold_word, data, mask);
+            release_epoch++;
           end
-          if (aw_addr_r == DA_RELEASE) begin
-            step_prev       <= step_cfg;
-            step_cfg        <= w_data_r[RELEASE_STEP_LO+:LEVEL_W];
-            interval_cfg    <= w_data_r[RELEASE_INT_LO+:INTERVAL_CNT_W];
-            release_changed <= 1;
+          if ({addr[ADDR_W-1:2], 2'b00} == DA_RELEASE) begin
+            step_prev       = step_cfg;
+            release_word    = merge(release_word, data, mask);
+            release_epoch++;
           end
         end
       end
+      if (i_axil_awvalid && o_axil_awready) aw_queue.push_back(i_axil_awaddr);
+      if (i_axil_wvalid && o_axil_wready) begin
+        w_data_queue.push_back(i_axil_wdata);
+        w_strb_queue.push_back(i_axil_wstrb);
+      end
+      bvalid_prev = o_axil_bvalid;
+      bready_prev = i_axil_bready;
     end
+    hold_cfg     = hold_word[HOLD_W-1:0];
+    step_cfg     = release_word[RELEASE_STEP_LO+:LEVEL_W];
+    interval_cfg = release_word[RELEASE_INT_LO+:INTERVAL_CNT_W];
   end
 
   // ---------------------------------------------------------------------------
   // Per-cluster level history
   // ---------------------------------------------------------------------------
-  // last_rise and last_fall count edges since the level last rose or fell,
-  // and a settings write voids the next interval check because the running
-  // counter keeps the interval it was loaded with.
-  int unsigned       since_rise     [NC];
-  int unsigned       since_fall     [NC];
-  bit                fall_seen      [NC];
-  bit                interval_void  [NC];
-  int unsigned       constant_cycles[NC];
-  int unsigned       enabled_count  [NC];
-  bit          [WINDOW-1:0] enable_history[NC];
-  level_t            level_prev     [NC];
-  bit                rate_ok        [NC];
-  bit                step_ok        [NC];
-  bit                window_ok      [NC];
-  bit                window_full    [NC];
+  // since_rise and since_fall count edges since the level last rose or fell.
+  // A settings change voids the next interval check of every cluster, because
+  // its running counter keeps the value it was loaded with, and allows the
+  // larger of the old and new step for that fall.
+  int unsigned              since_rise     [NC];
+  int unsigned              since_fall     [NC];
+  bit                       fall_seen      [NC];
+  bit                       interval_void  [NC];
+  bit                       step_loose     [NC];
+  int unsigned              constant_cycles[NC];
+  int unsigned              enabled_count  [NC];
+  bit          [WINDOW-1:0] enable_history [NC];
+  level_t                   level_prev     [NC];
+  bit                       rate_ok        [NC];
+  bit                       step_ok        [NC];
+  bit                       window_ok      [NC];
+  int unsigned              epoch_seen = 0;
 
   always @(posedge i_clk) begin
+    bit changed;
+    changed    = release_epoch != epoch_seen;
+    epoch_seen = release_epoch;
     for (int c = 0; c < NC; c++) begin
-      rate_ok[c]     = 1;
-      step_ok[c]     = 1;
-      window_ok[c]   = 1;
-      window_full[c] = 0;
+      rate_ok[c]   = 1;
+      step_ok[c]   = 1;
+      window_ok[c] = 1;
       if (!running) begin
         since_rise[c]      = 0;
         since_fall[c]      = 0;
         fall_seen[c]       = 0;
         interval_void[c]   = 1;
+        step_loose[c]      = 1;
         constant_cycles[c] = 0;
         enabled_count[c]   = 0;
         enable_history[c]  = '0;
@@ -129,22 +148,25 @@ module mrm_dpc_port_checker
       end else begin
         since_rise[c]++;
         since_fall[c]++;
-        if (release_changed) interval_void[c] = 1;
+        if (changed) begin
+          interval_void[c] = 1;
+          step_loose[c]    = 1;
+        end
 
         if (o_level[c] > level_prev[c]) begin
-          since_rise[c]    = 0;
-          fall_seen[c]     = 0;
-          interval_void[c] = release_changed;
+          since_rise[c] = 0;
+          fall_seen[c]  = 0;
         end else if (o_level[c] < level_prev[c]) begin
           step_ok[c] = (level_prev[c] - o_level[c]) <=
-              ((step_cfg > step_prev) ? step_cfg : step_prev);
+              ((step_loose[c] && step_prev > step_cfg) ? step_prev : step_cfg);
           if (!interval_void[c]) begin
             if (fall_seen[c]) rate_ok[c] = since_fall[c] >= interval_cfg;
             else rate_ok[c] = since_rise[c] >= hold_cfg + interval_cfg;
           end
-          since_fall[c]    = 0;
-          fall_seen[c]     = 1;
-          interval_void[c] = 0;
+          since_fall[c]     = 0;
+          fall_seen[c]      = 1;
+          interval_void[c]  = 0;
+          step_loose[c]     = 0;
         end
 
         // Enabled count over the last WINDOW cycles at a constant level
@@ -153,14 +175,10 @@ module mrm_dpc_port_checker
         enable_history[c] = {enable_history[c][WINDOW-2:0], o_issue_en[c]};
         if (o_level[c] == level_prev[c]) constant_cycles[c]++;
         else constant_cycles[c] = 1;
-        if (constant_cycles[c] >= WINDOW) begin
-          window_full[c] = 1;
-          window_ok[c]   = enabled_count[c] == WINDOW - o_level[c];
-        end
+        if (constant_cycles[c] >= WINDOW) window_ok[c] = enabled_count[c] == WINDOW - o_level[c];
         level_prev[c] = o_level[c];
       end
     end
-    if (running) release_changed <= 0;
   end
 
   // Clusters enabled in a cycle in which every level is the same
@@ -186,67 +204,66 @@ module mrm_dpc_port_checker
 `ifndef SYNTHESIS
   for (genvar c = 0; c < NC; c++) begin : g_cluster
     a_level_range :
-    assert property (@(posedge i_clk) disable iff (!running) o_level[c] <= LEVEL_MAX)
+    assert property (@(posedge i_clk) running |-> o_level[c] <= LEVEL_MAX)
     else check(0, $sformatf("cluster %0d level %0d above 256", c, o_level[c]));
 
     a_level_256_blocks :
-    assert property (@(posedge i_clk) disable iff (!running)
-        o_level[c] == LEVEL_MAX |-> !o_issue_en[c])
+    assert property (@(posedge i_clk) running && o_level[c] == LEVEL_MAX |-> !o_issue_en[c])
     else check(0, $sformatf("cluster %0d enabled at level 256", c));
 
     a_level_0_enables :
-    assert property (@(posedge i_clk) disable iff (!running)
-        o_level[c] == 0 |-> o_issue_en[c])
+    assert property (@(posedge i_clk) running && o_level[c] == 0 |-> o_issue_en[c])
     else check(0, $sformatf("cluster %0d blocked at level 0", c));
 
     a_release_step :
-    assert property (@(posedge i_clk) disable iff (!running) step_ok[c])
+    assert property (@(posedge i_clk) running |-> step_ok[c])
     else check(0, $sformatf("cluster %0d fell by more than RELEASE.STEP", c));
 
     a_release_rate :
-    assert property (@(posedge i_clk) disable iff (!running) rate_ok[c])
+    assert property (@(posedge i_clk) running |-> rate_ok[c])
     else check(0, $sformatf("cluster %0d fell sooner than HOLD and RELEASE.INTERVAL allow", c));
 
     a_window_count :
-    assert property (@(posedge i_clk) disable iff (!running) window_ok[c])
+    assert property (@(posedge i_clk) running |-> window_ok[c])
     else check(0, $sformatf("cluster %0d: %0d enabled cycles of 256 at level %0d",
                             c, enabled_count[c], o_level[c]));
   end
 
   a_equal_level_spread :
-  assert property (@(posedge i_clk) disable iff (!running) spread_ok)
+  assert property (@(posedge i_clk) running |-> spread_ok)
   else check(0, $sformatf("%0d clusters enabled at common level %0d", enabled_now, o_level[0]));
 
-  // Fail-open from the first edge with the reset input low
+  // Fail-open from the first edge with the reset input low until the release
   a_reset_fail_open :
-  assert property (@(posedge i_clk) $past(!i_rst_n) |->
+  assert property (@(posedge i_clk) !$past(i_rst_n) || !$past(i_rst_n, 2) || !$past(i_rst_n, 3) |->
       o_issue_en == '1 && o_level == '0 && !o_irq)
   else check(0, "outputs not fail-open in reset");
 
+  // No transfer until the internal reset is released, two cycles after the
+  // reset input is first sampled high
   a_reset_no_ready :
-  assert property (@(posedge i_clk) $past(!i_rst_n) |->
+  assert property (@(posedge i_clk) !i_rst_n || !$past(i_rst_n) || !$past(i_rst_n, 2) |->
       !o_axil_awready && !o_axil_wready && !o_axil_arready && !o_axil_bvalid && !o_axil_rvalid)
   else check(0, "bus ready or response in reset");
 
   a_bvalid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axil_bvalid && !i_axil_bready |=> o_axil_bvalid && $stable(o_axil_bresp))
+  assert property (@(posedge i_clk)
+      i_rst_n && o_axil_bvalid && !i_axil_bready |=>
+      !i_rst_n || (o_axil_bvalid && $stable(o_axil_bresp)))
   else check(0, "bvalid or bresp changed before bready");
 
   a_rvalid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axil_rvalid && !i_axil_rready |=>
-      o_axil_rvalid && $stable(o_axil_rdata) && $stable(o_axil_rresp))
+  assert property (@(posedge i_clk)
+      i_rst_n && o_axil_rvalid && !i_axil_rready |=>
+      !i_rst_n || (o_axil_rvalid && $stable(o_axil_rdata) && $stable(o_axil_rresp)))
   else check(0, "rvalid, rdata or rresp changed before rready");
 
   a_bresp_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axil_bvalid |-> o_axil_bresp != 2'b01)
+  assert property (@(posedge i_clk) i_rst_n && o_axil_bvalid |-> o_axil_bresp != 2'b01)
   else check(0, "EXOKAY on the write response");
 
   a_rresp_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axil_rvalid |-> o_axil_rresp != 2'b01)
+  assert property (@(posedge i_clk) i_rst_n && o_axil_rvalid |-> o_axil_rresp != 2'b01)
   else check(0, "EXOKAY on the read response");
 `endif
 

@@ -19,11 +19,11 @@ module mrm_dpc_tests_cap
   // Recommended settings
   // ---------------------------------------------------------------------------
   localparam int REC_K_SHORT = 4;
-  localparam int REC_K_LONG = 8;
-  localparam int REC_PL1_KP = 512;
-  localparam int REC_PL1_KI = 32;
-  localparam int REC_PL2_KP = 512;
-  localparam int REC_PL2_KI = 512;
+  localparam int REC_K_LONG = 10;
+  localparam int REC_PL1_KP = 8192;
+  localparam int REC_PL1_KI = 256;
+  localparam int REC_PL2_KP = 4096;
+  localparam int REC_PL2_KI = 8192;
 
   localparam int TLM_PERIOD = 360;
   localparam real PL1_WORKLOAD = 1.0;
@@ -48,7 +48,7 @@ module mrm_dpc_tests_cap
   endtask
 
   function automatic int power_of(input int volt, input int curr);
-    return (volt * curr) >>> POWER_SHIFT;
+    return int'((longint'(volt) * longint'(curr)) >> POWER_SHIFT);
   endfunction
 
   // Wait for the commit of the next strobe update seen through UPDATES
@@ -410,15 +410,17 @@ module mrm_dpc_tests_cap
   // ===========================================================================
   // DP3: exponent writes while capped
   // ===========================================================================
-  // The largest change of a demand between two updates in steady capping
-  task automatic demand_spread(input addr_t addr, input int updates, output int largest,
-                               output int last);
+  // The largest change of a demand between two updates, starting from a
+  // given value or, with -1, from the first update seen
+  task automatic demand_spread(input addr_t addr, input int updates, input int start,
+                               output int largest, output int last);
     data_t data;
     data_t count;
     data_t seen;
     int previous;
+    int change;
     largest  = 0;
-    previous = -1;
+    previous = start;
     tb_dpc.u_lib.rd(DA_UPDATES, seen);
     for (int k = 0; k < updates; k++) begin
       do begin
@@ -427,37 +429,45 @@ module mrm_dpc_tests_cap
       end while (count == seen);
       seen = count;
       tb_dpc.u_lib.rd(addr, data);
-      if (previous >= 0 && ((int'(data) - previous) > largest || (previous - int'(data)) > largest))
-        largest = (int'(data) > previous) ? int'(data) - previous : previous - int'(data);
+      if (previous >= 0) begin
+        change = (int'(data) > previous) ? int'(data) - previous : previous - int'(data);
+        if (change > largest) largest = change;
+      end
       previous = int'(data);
     end
     last = previous;
   endtask
 
+  // The demand change across the write is judged against its spread between
+  // updates at the old and at the new exponent, because a shorter average
+  // passes more telemetry noise to the demand on its own
   task automatic exponent_write(input string label, input addr_t avg_addr,
                                 input addr_t demand_addr, input data_t avg_k);
     data_t before_avg;
     data_t after_avg;
-    int normal_step;
-    int before_demand;
-    int after_demand;
-    int largest_after;
+    int normal_before;
+    int normal_after;
+    int last_demand;
+    int crossing;
+    int bound;
     real jump_percent;
 
-    demand_spread(demand_addr, 8, normal_step, before_demand);
+    demand_spread(demand_addr, 8, -1, normal_before, last_demand);
     tb_dpc.u_lib.rd(avg_addr, before_avg);
     tb_dpc.u_lib.wr(DA_AVG_K, avg_k);
-    demand_spread(demand_addr, 4, largest_after, after_demand);
+    demand_spread(demand_addr, 2, last_demand, crossing, last_demand);
     tb_dpc.u_lib.rd(avg_addr, after_avg);
+    demand_spread(demand_addr, 8, -1, normal_after, last_demand);
+    bound = 2 * ((normal_before > normal_after) ? normal_before : normal_after) + 8;
     jump_percent = 100.0 * (real'(after_avg) - real'(before_avg)) / real'(before_avg);
     figure("dp3", {label, "_avg_change_percent"}, $sformatf("%.3f", jump_percent));
-    figure("dp3", {label, "_demand_step_max"}, $sformatf("%0d (normal %0d)", largest_after,
-                                                          normal_step));
+    figure("dp3", {label, "_demand_change_at_write"}, $sformatf(
+           "%0d (between updates %0d before, %0d after)", crossing, normal_before,
+           normal_after));
     check(jump_percent < 3.0 && jump_percent > -3.0, $sformatf(
           "%s: average moved %.3f%% across the write", label, jump_percent));
-    check(largest_after <= 2 * normal_step + 8, $sformatf(
-          "%s: demand stepped by %0d, %0d between updates before", label, largest_after,
-          normal_step));
+    check(crossing <= bound, $sformatf("%s: demand changed by %0d at the write, bound %0d",
+                                       label, crossing, bound));
   endtask
 
   task automatic dp3();
@@ -482,6 +492,10 @@ module mrm_dpc_tests_cap
     tb_dpc.u_lib.wait_cycles(40 * TLM_PERIOD);
     exponent_write("long_back", DA_AVG_LONG, DA_PL1_DEMAND,
                    data_t'((REC_K_LONG << AVG_K_LONG_LO) | REC_K_SHORT));
+
+    // PL2 below the PL1 operating point takes over the cap for the short writes
+    tb_dpc.u_lib.wr(DA_PL2_LIMIT, data_t'(limit - limit / 10));
+    tb_dpc.u_lib.wait_cycles(20 * (longint'(TLM_PERIOD) << REC_K_SHORT));
     exponent_write("short_up", DA_AVG_SHORT, DA_PL2_DEMAND,
                    data_t'((REC_K_LONG << AVG_K_LONG_LO) | (REC_K_SHORT + 4)));
     exponent_write("short_down", DA_AVG_SHORT, DA_PL2_DEMAND,
@@ -506,26 +520,23 @@ module mrm_dpc_tests_cap
     data_t demand;
     data_t count;
     data_t seen;
-    int before_total;
+    int normal;
+    int last_demand;
+    int crossing;
     int after_total;
-    int before_demand;
 
-    tb_dpc.u_lib.rd(DA_UPDATES, seen);
-    do tb_dpc.u_lib.rd(DA_UPDATES, count); while (count == seen);
-    tb_dpc.u_lib.rd(DA_CAP_DEMAND, demand);
-    before_demand = int'(demand);
-    before_total  = total_level();
+    demand_spread(DA_CAP_DEMAND, 8, -1, normal, last_demand);
     tb_dpc.u_lib.wr(addr, value);
-    seen = count;
-    do tb_dpc.u_lib.rd(DA_UPDATES, count); while (count == seen);
+    demand_spread(DA_CAP_DEMAND, 1, last_demand, crossing, last_demand);
     tb_dpc.u_lib.wait_cycles(4);
     after_total = total_level();
     tb_dpc.u_lib.rd(DA_CAP_DEMAND, demand);
-    figure("dp4", {label, "_total_before_after"}, $sformatf("%0d %0d (demand %0d %0d)",
-                                                            before_total, after_total,
-                                                            before_demand, demand));
+    figure("dp4", {label, "_demand_change_at_write"}, $sformatf("%0d (between updates %0d)",
+                                                                 crossing, normal));
     check(after_total == int'(demand), $sformatf("%s: total level %0d, demand %0d", label,
                                                  after_total, demand));
+    check(crossing <= 2 * normal + 8, $sformatf("%s: demand changed by %0d at the write",
+                                                label, crossing));
   endtask
 
   task automatic map_target(input string label, input data_t class_map);
@@ -556,6 +567,7 @@ module mrm_dpc_tests_cap
     map_write("ceil1_half", a_ceil(1), 128);
     map_write("empty_class1", DA_CLASS_MAP, 32'hAAAA_AA00);
     map_write("ceil0_zero", a_ceil(0), 0);
+    map_write("ceil0_back", a_ceil(0), 256);
     map_write("back_to_class0", DA_CLASS_MAP, 32'h0);
     tb_dpc.u_lib.results_stop();
 
@@ -572,11 +584,14 @@ module mrm_dpc_tests_cap
   // Full-scale strobes about 1,000 cycles apart add about 2^31 to the energy
   // each, so the low word carries every second update. The bench keeps its own
   // sum, and every snapshot read must equal the sum at some commit.
+  // Shared by the two branches of the fork below, so kept in the module
+  longint unsigned energy_sums[$];
+  longint unsigned energy_total;
+  longint          last_strobe;
+
   task automatic dp5();
-    longint unsigned sums[$];
     longint unsigned base;
     longint unsigned value;
-    longint last_strobe;
     int power;
     int carries;
     int reads;
@@ -590,7 +605,9 @@ module mrm_dpc_tests_cap
     last_strobe = tb_dpc.cycle;
     tb_dpc.u_lib.wait_cycles(100);
     tb_dpc.u_lib.rd64(DA_ENERGY_LO, base);
-    sums.push_back(base);
+    energy_total = base;
+    energy_sums.delete();
+    energy_sums.push_back(energy_total);
 
     fork
       begin : strobes
@@ -600,7 +617,8 @@ module mrm_dpc_tests_cap
             longint gap;
             gap = tb_dpc.cycle - last_strobe;
             if (gap > 65535) gap = 65535;
-            sums.push_back(sums[$] + longint'(power) * gap);
+            energy_total += longint'(power) * gap;
+            energy_sums.push_back(energy_total);
             last_strobe = tb_dpc.cycle;
           end
         end
@@ -608,13 +626,13 @@ module mrm_dpc_tests_cap
       begin
         carries = 0;
         reads   = 0;
-        repeat (300) begin
+        repeat (600) begin
           tb_dpc.u_lib.wait_cycles(random_below(400));
           tb_dpc.u_lib.rd(DA_ENERGY_LO, low);
           tb_dpc.u_lib.rd(DA_ENERGY_HI, high);
           value = {high, low};
           found = 0;
-          foreach (sums[k]) if (sums[k] == value) found = 1;
+          foreach (energy_sums[k]) if (energy_sums[k] == value) found = 1;
           check(found, $sformatf("energy snapshot 0x%016h matches no committed sum", value));
           reads++;
         end
@@ -622,10 +640,11 @@ module mrm_dpc_tests_cap
     join_any
     disable strobes;
     tb_dpc.u_drv.tlm_periodic(0, 0, 0);
-    foreach (sums[k]) if (k > 0 && (sums[k] >> 32) != (sums[k-1] >> 32)) carries++;
+    foreach (energy_sums[k])
+    if (k > 0 && (energy_sums[k] >> 32) != (energy_sums[k-1] >> 32)) carries++;
     figure("dp5", "energy_reads", $sformatf("%0d", reads));
     figure("dp5", "low_word_carries", $sformatf("%0d", carries));
-    figure("dp5", "energy_final", $sformatf("0x%016h", sums[$]));
+    figure("dp5", "energy_final", $sformatf("0x%016h", energy_total));
     check(carries >= 50, $sformatf("%0d carries of the low word", carries));
 
     // Blocked count of a cluster at level 256 against the cycles elapsed

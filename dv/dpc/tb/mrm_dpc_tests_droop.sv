@@ -308,7 +308,8 @@ module mrm_dpc_tests_droop
   endfunction
 
   task automatic burst(input bit droop_on, input int th1, output real vidle, output real vmin,
-                       output real vloaded);
+                       output real vloaded, output int min_cycle);
+    real v;
     tb_dpc.u_lib.reset_dut(8);
     for (int c = 0; c < NC; c++) dpc_plant_workload(c, 0.0);
     dpc_plant_set("settle", 0.0);
@@ -317,8 +318,9 @@ module mrm_dpc_tests_droop
     tb_dpc.u_lib.wr(DA_SNS_EN, data_t'((1 << NS) - 1));
     for (int c = 0; c < NC; c++)
     tb_dpc.u_lib.wr(tb_dpc.u_lib.a_cluster(c), tb_dpc.u_lib.cluster_word(1 << (c % NS), 0));
-    tb_dpc.u_lib.wr(DA_THRESH, tb_dpc.u_lib.thresh_word(th1, th1 - BURST_STEP,
-                                                        th1 - 2 * BURST_STEP));
+    if (droop_on)
+      tb_dpc.u_lib.wr(DA_THRESH, tb_dpc.u_lib.thresh_word(th1, th1 - BURST_STEP,
+                                                          th1 - 2 * BURST_STEP));
     tb_dpc.u_lib.release_setup(BURST_HOLD, 8, 16);
     tb_dpc.u_lib.wr(DA_CTRL, droop_on ? 32'h3 : 32'h1);
     tb_dpc.u_lib.wait_cycles(2000);
@@ -327,6 +329,16 @@ module mrm_dpc_tests_droop
     // Every cluster from no work to full work at one edge
     dpc_plant_set("v_die_min", 10.0);
     for (int c = 0; c < NC; c++) dpc_plant_workload(c, 1.0);
+    vmin      = 10.0;
+    min_cycle = 0;
+    for (int k = 1; k <= 200; k++) begin
+      @(posedge i_clk);
+      v = dpc_plant_get("v_die");
+      if (v < vmin) begin
+        vmin      = v;
+        min_cycle = k;
+      end
+    end
     tb_dpc.u_lib.wait_cycles(BURST_CYCLES);
     vmin    = dpc_plant_get("v_die_min");
     vloaded = dpc_plant_get("v_die");
@@ -344,9 +356,13 @@ module mrm_dpc_tests_droop
     real loaded;
     real loaded_with;
     int th1;
-    burst(0, 0, idle, without_droop, loaded);
+    int min_cycle;
+    int min_cycle_with;
+    burst(0, 0, idle, without_droop, loaded, min_cycle);
     th1 = code_of(loaded) - BURST_MARGIN;
-    burst(1, th1, idle, with_droop, loaded_with);
+    burst(1, th1, idle, with_droop, loaded_with, min_cycle_with);
+    figure("first_droop", "minimum_cycles_after_step", $sformatf("%0d without, %0d with",
+                                                                 min_cycle, min_cycle_with));
     figure("first_droop", "idle_die_v", $sformatf("%.4f", idle));
     figure("first_droop", "loaded_die_v", $sformatf("%.4f", loaded));
     figure("first_droop", "thresholds_codes", $sformatf("%0d %0d %0d", th1, th1 - BURST_STEP,

@@ -273,8 +273,9 @@ module mrm_dpc_tests_throttle
     tb_dpc.u_lib.wait_all_level(256, 2000, reached);
     check(reached, "every cluster at 256 from the safe demand");
     tb_dpc.u_lib.wr(DA_CTRL, 32'h2);
-    tb_dpc.u_lib.wait_cycles(hold + 20 * interval);
-    check(tb_dpc.o_level[3] < 256 && tb_dpc.o_level[3] > 0, "capped levels falling in DRAIN");
+    tb_dpc.u_lib.wait_cycles(hold + interval * ((256 / step) / 2 + 1));
+    check(tb_dpc.o_level[3] < 256 && tb_dpc.o_level[3] > 0, $sformatf(
+          "capped level %0d falling in DRAIN", tb_dpc.o_level[3]));
     tb_dpc.u_drv.sensor_set(3, 90, 1);
     tb_dpc.u_lib.wait_cycles(4);
     check(tb_dpc.o_level[3] == 256 && tb_dpc.o_level[3 + NS] == 256,

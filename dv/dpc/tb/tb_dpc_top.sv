@@ -143,6 +143,7 @@ module tb_dpc;
       .i_axil_wvalid (i_axil_wvalid),
       .o_axil_wready (o_axil_wready),
       .i_axil_wdata  (i_axil_wdata),
+      .i_axil_wstrb  (i_axil_wstrb),
       .o_axil_bvalid (o_axil_bvalid),
       .i_axil_bready (i_axil_bready),
       .o_axil_bresp  (o_axil_bresp),
@@ -251,9 +252,9 @@ module tb_dpc;
 
   function automatic longint default_budget(input string name);
     case (name)
-      "pl1":    return 4_000_000;
+      "pl1":    return 3_000_000;
       "pl2":    return 2_000_000;
-      "dp4":    return 12_000_000;
+      "dp4":    return 10_000_000;
       "dp3":    return 4_000_000;
       "dp5":    return 1_000_000;
       "random": return 1_000_000;
