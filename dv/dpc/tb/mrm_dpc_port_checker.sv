@@ -268,6 +268,40 @@ module mrm_dpc_port_checker
 `endif
 
   // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  c_all_stopped :
+  cover property (@(posedge i_clk) running && o_level == {NC{level_t'(LEVEL_MAX)}});
+
+  c_common_partial_level :
+  cover property (@(posedge i_clk) running && levels_equal && o_level[0] != 0 &&
+                  o_level[0] != LEVEL_MAX);
+
+  c_release_fall :
+  cover property (@(posedge i_clk) running && o_level[0] < level_prev[0]);
+
+  c_full_window :
+  cover property (@(posedge i_clk) running && constant_cycles[0] >= WINDOW && o_level[0] != 0);
+
+  c_irq :
+  cover property (@(posedge i_clk) running && o_irq);
+
+  c_slverr :
+  cover property (@(posedge i_clk) o_axil_bvalid && i_axil_bready && o_axil_bresp == RESP_SLVERR);
+
+  c_decerr :
+  cover property (@(posedge i_clk) o_axil_rvalid && i_axil_rready && o_axil_rresp == RESP_DECERR);
+
+  c_reset_in_transfer :
+  cover property (@(posedge i_clk) i_rst_n && (i_axil_awvalid || i_axil_arvalid) ##1 !i_rst_n);
+
+  c_first_cycle_access :
+  cover property (@(posedge i_clk) i_rst_n && $past(i_rst_n) && $past(i_rst_n, 2) &&
+                  !$past(i_rst_n, 3) && i_axil_arvalid && o_axil_arready);
+`endif
+
+  // ---------------------------------------------------------------------------
   // Responses only for accepted requests
   // ---------------------------------------------------------------------------
   int writes_open;

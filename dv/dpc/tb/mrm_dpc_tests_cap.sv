@@ -499,7 +499,7 @@ module mrm_dpc_tests_cap
     exponent_write("short_up", DA_AVG_SHORT, DA_PL2_DEMAND,
                    data_t'((REC_K_LONG << AVG_K_LONG_LO) | (REC_K_SHORT + 4)));
     exponent_write("short_down", DA_AVG_SHORT, DA_PL2_DEMAND,
-                   data_t'((REC_K_LONG << AVG_K_LONG_LO) | (REC_K_SHORT - 4)));
+                   data_t'((REC_K_LONG << AVG_K_LONG_LO) | REC_K_SHORT));
     tb_dpc.u_lib.results_stop();
     figure("dp3", "updates_read", $sformatf("%0d", tb_dpc.u_lib.results_read));
   endtask

@@ -1,0 +1,209 @@
+..
+   ==========================================================================
+   dpc_test_plan.rst : DPC features, invariants, tests and figures
+   ==========================================================================
+
+=============
+DPC Test Plan
+=============
+
+1 Verification Environment
+==========================
+
+The DPC is verified at the top level by the testbench ``tb_dpc``, which runs
+``mrm_dpc_top`` with NS = 8 and NC = 16. Every rule is taken from the DPC
+Block Specification and the DPC Interface Specification, and no expected
+value is read from the design.
+
+The testbench is built from the parts below.
+
+==========================  ===================================================
+Part                        Function
+==========================  ===================================================
+``mrm_dpc_axil_master``     AXI4-Lite master. Valid delays and ready
+                            back-pressure are drawn from the seed, and a reset
+                            ends a transfer in flight
+``mrm_dpc_drivers``         Sensor, telemetry and alert drivers. Each source
+                            follows the C plant or holds the values of a test,
+                            and the plant steps every cycle with the real issue
+                            enables
+``mrm_dpc_model_checker``   Steps the C reference model in lockstep, two edges
+                            behind the ports, and compares ``o_level``,
+                            ``o_issue_en`` and ``o_irq`` in every cycle and
+                            every read and write response
+``mrm_dpc_port_checker``    Concurrent assertions on the ports of the top
+``mrm_dpc_test_lib``        Register access, set-ups and measurements
+``mrm_dpc_tests_*``         The tests, by group
+==========================  ===================================================
+
+The model runs two edges behind because a write whose response rises at edge
+t takes effect at edge t - 1 (DPC Block Specification, section 2.2), and that
+rise is first sampled at edge t + 1. The checker applies each write and read
+to the model at the edge at which it took effect in the design, so a read of
+any register in any test is compared with the model. The result registers of
+every committed update are read over the bus while a test enables the result
+reader.
+
+Each test is one ``dpc_*`` line of the test list with top ``tb_dpc``, its own
+seed and ``+TEST=name``. The seed reaches the stimulus, the bus timing and
+the plant noise through separate streams, and a run without ``+SEED`` fails.
+A test passes when it reports no failed check and at least one passed check.
+Each test prints its measured figures on lines of the form
+``FIGURE test name value``.
+
+2 Features
+==========
+
+The features of the DPC Block Specification and the DPC Interface
+Specification are covered by the tests below. Every test also runs the model
+comparison and the port assertions of section 3.
+
+==================================  ============  ==========================================
+Feature                             Section       Tests
+==================================  ============  ==========================================
+Reset values, ID, read-back         IS 3          ``dpc_regs``, ``dpc_reset_alone``
+Field ranges and SLVERR             IS 2, 3       ``dpc_regs``, ``dpc_random_*``
+Threshold order, merged strobes     IS 2          ``dpc_regs``
+Read-only registers, PEAK_CURR      IS 2, 4       ``dpc_regs``, ``dpc_tlm_hold``
+Unmapped addresses, DECERR          IS 2          ``dpc_regs``, ``dpc_random_*``
+Causes, W1C, interrupt              BS 8, IS 3.2  ``dpc_causes``
+Sensor statistics, read-clear       BS 4.5, IS 4  ``dpc_sns_stat``
+64-bit snapshots                    BS 7.5, IS 4  ``dpc_snapshot``, ``dpc_dp5``
+Reset alone, fail-open              IS 6          ``dpc_reset_alone``
+Reset in mid-traffic                IS 6          ``dpc_reset_traffic``
+Access in the first cycle           IS 6          ``dpc_first_access``
+Droop latency                       BS 4.4        ``dpc_droop_latency``
+Thresholds, offsets, masks          BS 4.1, 4.3   ``dpc_severity``
+Severity map                        BS 4.3        ``dpc_severity``, ``dpc_droop_latency``
+Stale sensors                       BS 4.2        ``dpc_stale``, ``dpc_causes``
+Telemetry capture and interval      BS 5.1        ``dpc_tlm_hold``, ``dpc_dp5``
+Holding register and overrun        BS 5.2        ``dpc_tlm_hold``
+Telemetry stale, safe demand        BS 5.3, 6.6   ``dpc_tlm_stale``
+Power, energy, averages             BS 6.2        ``dpc_pl1``, ``dpc_pl2``, ``dpc_dp3``
+PI limiters                         BS 6.3, 6.4   ``dpc_pl1``, ``dpc_pl2``, ``dpc_dp3``
+Current limiter                     BS 6.5        ``dpc_icc``
+Class split                         BS 6.6        ``dpc_dp4``, ``dpc_tlm_stale``, ``dpc_icc``
+Enable, drain and OFF               BS 7.1        ``dpc_drain``, ``dpc_floor``
+Alert                               BS 7.2        ``dpc_alert``
+Software floor                      BS 7.2        ``dpc_floor``
+Attack, hold and release            BS 7.3        ``dpc_release``
+Issue-enable pattern                BS 7.4        ``dpc_dp1``
+Blocked-cycle counters              BS 7.5        ``dpc_snapshot``, ``dpc_dp5``
+Mode changes while running          all           ``dpc_random_1`` to ``dpc_random_8``
+==================================  ============  ==========================================
+
+BS is the DPC Block Specification and IS the DPC Interface Specification.
+The random tests change modes, class maps, thresholds, exponents, enables,
+strobe spacing and alert while traffic runs. Odd seeds drive the sensors
+and telemetry from the plant with random workloads, and even seeds drive
+them directly.
+
+3 Invariants
+============
+
+The invariants below are checked in every cycle of every test.
+
+==============================================  ==========================================
+Invariant                                       Check
+==============================================  ==========================================
+Levels and enables equal the C model            ``mrm_dpc_model_checker``
+Read data and responses equal the C model       ``mrm_dpc_model_checker``
+Level at most 256                               ``a_level_range``
+Level 256 never enables, level 0 always does    ``a_level_256_blocks``, ``a_level_0_enables``
+A fall of at most RELEASE.STEP                  ``a_release_step``
+First fall no sooner than HOLD plus one         ``a_release_rate``
+interval after a rise, then one interval apart
+Exactly 256 - L enabled cycles in any 256       ``a_window_count``
+cycles at a constant level L
+Enabled clusters within one of                  ``a_equal_level_spread``
+NC x (256 - L) / 256 at a common level
+Fail-open from the first edge in reset          ``a_reset_fail_open``
+No ready or response until the internal         ``a_reset_no_ready``
+reset is released
+Response held until accepted                    ``a_bvalid_held``, ``a_rvalid_held``
+No response without a request, no EXOKAY        ``a_bresp_legal``, ``a_rresp_legal``, the
+                                                request count of the port checker
+Master valid held until ready                   ``a_awvalid_held``, ``a_wvalid_held``,
+                                                ``a_arvalid_held``
+==============================================  ==========================================
+
+4 Design-Review Findings
+========================
+
+The DPC findings of the Design Review are covered by the tests below.
+
+=====  =================================================  ====================
+No.    What the test does                                 Test
+=====  =================================================  ====================
+DP1    Levels made different by classes, masks and        ``dpc_dp1``
+       floors, then one common level. The enabled
+       clusters are within one of the mean in every
+       cycle, and every cluster has exactly 256 - L
+       enabled cycles in the 256 cycles measured
+DP2    Disable while every cluster is at 256 from a       ``dpc_drain``
+       droop and while capped by the safe demand. The
+       levels fall at the release rate, a droop during
+       the drain still throttles, and the state reaches
+       OFF only at level 0
+DP3    Writes of both exponents up and down while         ``dpc_dp3``
+       capped. The average moves by less than 3% across
+       the write and the demand steps by no more than
+       twice its largest change between updates before
+DP4    Class-map and ceiling writes while capped, with    ``dpc_dp4``
+       the total of the levels equal to the demand after
+       each, and the PL1 target met with one coefficient
+       set for 1, 4 and 16 clusters in class 0 and with
+       an empty class
+DP5    Energy read as a snapshot across more than 50      ``dpc_dp5``
+       low-word carries, each value equal to the sum at
+       some commit as the testbench keeps it, and the
+       blocked count of a cluster at level 256
+=====  =================================================  ====================
+
+The blocked-cycle counter cannot carry its low word in simulation (2^32
+cycles), so DP5 checks the snapshot rule at a carry on the energy count,
+which shares it.
+
+5 Figures
+=========
+
+The figures below are measured and printed by the tests. The targets are
+those of the DPC Block Specification and its recommended settings.
+
+===============================================  ==================  =====================
+Figure                                           Target              Test
+===============================================  ==================  =====================
+Sample at or below a threshold to ``o_level``    3 edges at most     ``dpc_droop_latency``
+and to the first blocked cycle at level 256
+First blocked cycle at a lower level L           512 / L cycles      ``dpc_droop_latency``
+Long average, offered load 30% over PL1, after   within 1% of PL1    ``dpc_pl1``, ``dpc_dp4``
+5 long time constants
+Short average, burst 50% over PL2, after 3       at most 2% over     ``dpc_pl2``
+short time constants                             PL2
+First-droop minimum of an all-cluster burst      measured only       ``dpc_first_droop``
+from idle, with and without the droop path
+===============================================  ==================  =====================
+
+6 Cover Points
+==============
+
+The port checker carries the cover points below. They are counted when the
+list runs in Verilator with user coverage.
+
+==========================  ==================================================  ======================
+Cover point                 Event                                               Tests
+==========================  ==================================================  ======================
+``c_all_stopped``           Every cluster at level 256                          ``dpc_drain``,
+                                                                                ``dpc_alert``
+``c_common_partial_level``  Every cluster at one level between 1 and 255        ``dpc_dp1``
+``c_release_fall``          A fall of the level of cluster 0                    ``dpc_release``,
+                                                                                ``dpc_drain``
+``c_full_window``           256 cycles of cluster 0 at one level above 0        ``dpc_dp1``,
+                                                                                ``dpc_floor``
+``c_irq``                   Interrupt asserted                                  ``dpc_causes``,
+                                                                                ``dpc_tlm_stale``
+``c_slverr``                A write refused with SLVERR                         ``dpc_regs``
+``c_decerr``                A read answered with DECERR                         ``dpc_regs``
+``c_reset_in_transfer``     Reset asserted while a request is valid             ``dpc_reset_traffic``
+``c_first_cycle_access``    A read taken in the first cycle after the release   ``dpc_first_access``
+==========================  ==================================================  ======================
