@@ -110,7 +110,7 @@ module mrm_dpc_axil_master
         o_awaddr  <= addr;
         o_awprot  <= 3'(random_below(8, STREAM_BUS));
         o_awvalid <= 1'b1;
-        waited = 0;
+        waited  = 0;
         aw_done = 0;
         do begin
           @(posedge i_clk);
@@ -164,8 +164,17 @@ module mrm_dpc_axil_master
     bit aborted;
     write_raw(addr, data, strb, resp, aborted);
     check(aborted || resp == exp_resp, $sformatf(
-          "axi write 0x%03h data 0x%08h strb %b: resp %s, expected %s", addr, data, strb,
-          resp_name(resp), resp_name(exp_resp)));
+          "axi write 0x%03h data 0x%08h strb %b: resp %s, expected %s",
+          addr,
+          data,
+          strb,
+          resp_name(
+              resp
+          ),
+          resp_name(
+              exp_resp
+          )
+          ));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -186,7 +195,7 @@ module mrm_dpc_axil_master
     o_araddr  <= addr;
     o_arprot  <= 3'(random_below(8, STREAM_BUS));
     o_arvalid <= 1'b1;
-    waited = 0;
+    waited  = 0;
     ar_done = 0;
     do begin
       @(posedge i_clk);
@@ -230,18 +239,26 @@ module mrm_dpc_axil_master
   // the reset input changes at the same edge and disable iff sees its new value
   a_awvalid_held :
   assert property (@(posedge i_clk)
-      i_rst_n && o_awvalid && !i_awready |=> !i_rst_n || (o_awvalid && $stable(o_awaddr)))
+      i_rst_n && o_awvalid && !i_awready |=> !i_rst_n || (o_awvalid && $stable(
+      o_awaddr
+  )))
   else check(0, "master dropped awvalid or moved awaddr before awready");
 
   a_wvalid_held :
   assert property (@(posedge i_clk)
       i_rst_n && o_wvalid && !i_wready |=>
-      !i_rst_n || (o_wvalid && $stable(o_wdata) && $stable(o_wstrb)))
+      !i_rst_n || (o_wvalid && $stable(
+      o_wdata
+  ) && $stable(
+      o_wstrb
+  )))
   else check(0, "master dropped wvalid or moved wdata before wready");
 
   a_arvalid_held :
   assert property (@(posedge i_clk)
-      i_rst_n && o_arvalid && !i_arready |=> !i_rst_n || (o_arvalid && $stable(o_araddr)))
+      i_rst_n && o_arvalid && !i_arready |=> !i_rst_n || (o_arvalid && $stable(
+      o_araddr
+  )))
   else check(0, "master dropped arvalid or moved araddr before arready");
 `endif
 

@@ -10,14 +10,14 @@ module mrm_dpc_drivers
     parameter int NS = NS_MAX,
     parameter int NC = NC_MAX
 ) (
-    input  logic            i_clk,
-    input  logic   [NC-1:0] i_issue_en,
-    output logic   [NS-1:0] o_sns_valid,
-    output code_t  [NS-1:0] o_sns_code,
-    output logic            o_tlm_valid,
-    output volt_t           o_tlm_volt,
-    output curr_t           o_tlm_curr,
-    output logic            o_alert
+    input  logic           i_clk,
+    input  logic  [NC-1:0] i_issue_en,
+    output logic  [NS-1:0] o_sns_valid,
+    output code_t [NS-1:0] o_sns_code,
+    output logic           o_tlm_valid,
+    output volt_t          o_tlm_volt,
+    output curr_t          o_tlm_curr,
+    output logic           o_alert
 );
 
   // ---------------------------------------------------------------------------
@@ -26,21 +26,21 @@ module mrm_dpc_drivers
   // Each sensor and the telemetry either follow the plant or hold the values
   // a test sets. The plant steps every cycle whichever is selected, so that
   // its die voltage always sees the real issue enables.
-  bit              sns_from_plant [NS];
-  bit              tlm_from_plant = 0;
-  bit              plant_on = 0;
+  bit                   sns_from_plant     [NS];
+  bit                   tlm_from_plant = 0;
+  bit                   plant_on = 0;
 
-  logic   [NS-1:0] sns_valid_set;
-  code_t  [NS-1:0] sns_code_set;
+  logic        [NS-1:0] sns_valid_set;
+  code_t       [NS-1:0] sns_code_set;
 
   // Periodic telemetry of a test: period 0 sends nothing
-  int unsigned     tlm_period = 0;
-  int unsigned     tlm_jitter = 0;
-  volt_t           tlm_volt_set = '0;
-  curr_t           tlm_curr_set = '0;
-  int unsigned     tlm_countdown = 0;
-  bit              tlm_pulse = 0;
-  int unsigned     tlm_sent = 0;
+  int unsigned          tlm_period = 0;
+  int unsigned          tlm_jitter = 0;
+  volt_t                tlm_volt_set = '0;
+  curr_t                tlm_curr_set = '0;
+  int unsigned          tlm_countdown = 0;
+  bit                   tlm_pulse = 0;
+  int unsigned          tlm_sent = 0;
 
   initial begin
     for (int s = 0; s < NS; s++) sns_from_plant[s] = 0;
@@ -58,11 +58,11 @@ module mrm_dpc_drivers
   // Plant step and port update at every edge
   // ---------------------------------------------------------------------------
   always @(posedge i_clk) begin
-    int          plant_valid;
-    longint      plant_codes;
-    logic [NS-1:0] valid_next;
-    code_t [NS-1:0] code_next;
-    bit          strobe;
+    int              plant_valid;
+    longint          plant_codes;
+    logic   [NS-1:0] valid_next;
+    code_t  [NS-1:0] code_next;
+    bit              strobe;
 
     plant_valid = 0;
     plant_codes = 0;

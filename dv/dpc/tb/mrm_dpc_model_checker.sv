@@ -59,32 +59,32 @@ module mrm_dpc_model_checker
     logic            irq;
   } sample_t;
 
-  sample_t history[DEPTH];
-  longint  edge_count = 0;
+  sample_t       history             [ DEPTH];
+  longint        edge_count = 0;
 
-  bit      enabled = 1;
-  bit      compare_on = 0;
+  bit            enabled = 1;
+  bit            compare_on = 0;
 
   // Bus requests between handshake and response
-  addr_t   aw_queue[$];
-  data_t   w_data_queue[$];
-  logic [3:0] w_strb_queue[$];
-  addr_t   ar_queue[$];
-  bit      bvalid_prev = 0;
-  bit      bready_prev = 0;
-  bit      rvalid_prev = 0;
-  bit      rready_prev = 0;
+  addr_t         aw_queue            [     $];
+  data_t         w_data_queue        [     $];
+  logic    [3:0] w_strb_queue        [     $];
+  addr_t         ar_queue            [     $];
+  bit            bvalid_prev = 0;
+  bit            bready_prev = 0;
+  bit            rvalid_prev = 0;
+  bit            rready_prev = 0;
 
   // Counts for the summary
-  longint  cycles_compared = 0;
-  longint  mismatch_cycles = 0;
-  longint  first_mismatch = -1;
-  int      writes_compared = 0;
-  int      reads_compared = 0;
-  int      commits_seen = 0;
-  int      strobe_commits = 0;
-  int      split_commits = 0;
-  int      read_count[addr_t];
+  longint        cycles_compared = 0;
+  longint        mismatch_cycles = 0;
+  longint        first_mismatch = -1;
+  int            writes_compared = 0;
+  int            reads_compared = 0;
+  int            commits_seen = 0;
+  int            strobe_commits = 0;
+  int            split_commits = 0;
+  int            read_count          [addr_t];
 
   function automatic sample_t take_sample();
     sample_t sample;
@@ -139,9 +139,10 @@ module mrm_dpc_model_checker
     strb       = w_strb_queue.pop_front();
     model_resp = dpc_ref_write(int'(addr), int'(data), int'(strb), 0);
     writes_compared++;
-    check(int'(bresp) == model_resp, $sformatf(
-          "write 0x%03h data 0x%08h strb %b: resp %0d, model %0d", addr, data, strb, bresp,
-          model_resp));
+    check(
+        int'(bresp) == model_resp, $sformatf(
+        "write 0x%03h data 0x%08h strb %b: resp %0d, model %0d", addr, data, strb, bresp, model_resp
+        ));
   endfunction
 
   function automatic void compare_outputs(input sample_t dut, input longint at_edge);
@@ -153,16 +154,16 @@ module mrm_dpc_model_checker
     text     = "";
     for (int c = 0; c < NC; c++) begin
       if (dut.level[c] !== level_t'(dpc_ref_level(c))) begin
-        ok = 0;
+        ok   = 0;
         text = {text, $sformatf(" level[%0d] %0d model %0d", c, dut.level[c], dpc_ref_level(c))};
       end
     end
     if (dut.issue_en !== NC'(model_en)) begin
-      ok = 0;
+      ok   = 0;
       text = {text, $sformatf(" issue_en %h model %h", dut.issue_en, NC'(model_en))};
     end
     if (dut.irq !== (dpc_ref_irq() != 0)) begin
-      ok = 0;
+      ok   = 0;
       text = {text, $sformatf(" irq %b model %0d", dut.irq, dpc_ref_irq())};
     end
     cycles_compared++;
@@ -242,8 +243,8 @@ module mrm_dpc_model_checker
     figure(test, "model_first_mismatch_edge", $sformatf("%0d", first_mismatch));
     figure(test, "model_writes", $sformatf("%0d", writes_compared));
     figure(test, "model_reads", $sformatf("%0d", reads_compared));
-    figure(test, "model_commits", $sformatf("%0d strobe %0d split %0d", commits_seen,
-                                            strobe_commits, split_commits));
+    figure(test, "model_commits", $sformatf(
+           "%0d strobe %0d split %0d", commits_seen, strobe_commits, split_commits));
   endfunction
 
 endmodule

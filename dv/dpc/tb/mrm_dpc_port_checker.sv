@@ -49,18 +49,18 @@ module mrm_dpc_port_checker
   // A write is applied when its response rises, which is two edges after it
   // took effect, so the next fall of every cluster after a change is not
   // timed.
-  addr_t       aw_queue      [$];
-  data_t       w_data_queue  [$];
-  logic  [3:0] w_strb_queue  [$];
-  bit          bvalid_prev;
-  bit          bready_prev;
-  data_t       hold_word;
-  data_t       release_word;
-  int unsigned hold_cfg;
-  int unsigned step_cfg;
-  int unsigned interval_cfg;
-  int unsigned step_prev;
-  int unsigned release_epoch = 0;
+  addr_t             aw_queue          [$];
+  data_t             w_data_queue      [$];
+  logic        [3:0] w_strb_queue      [$];
+  bit                bvalid_prev;
+  bit                bready_prev;
+  data_t             hold_word;
+  data_t             release_word;
+  int unsigned       hold_cfg;
+  int unsigned       step_cfg;
+  int unsigned       interval_cfg;
+  int unsigned       step_prev;
+  int unsigned       release_epoch = 0;
 
   always @(posedge i_clk) begin
     addr_t addr;
@@ -70,11 +70,11 @@ module mrm_dpc_port_checker
       aw_queue.delete();
       w_data_queue.delete();
       w_strb_queue.delete();
-      bvalid_prev     = 0;
-      bready_prev     = 0;
-      hold_word       = data_t'(RST_HOLD);
-      release_word    = {RST_RELEASE_INT, 7'h0, RST_RELEASE_STEP};
-      step_prev       = RST_RELEASE_STEP;
+      bvalid_prev  = 0;
+      bready_prev  = 0;
+      hold_word    = data_t'(RST_HOLD);
+      release_word = {RST_RELEASE_INT, 7'h0, RST_RELEASE_STEP};
+      step_prev    = RST_RELEASE_STEP;
     end else begin
       if (o_axil_bvalid && (!bvalid_prev || bready_prev) && aw_queue.size() > 0 &&
           w_data_queue.size() > 0) begin
@@ -83,12 +83,12 @@ module mrm_dpc_port_checker
         mask = strobe_mask(w_strb_queue.pop_front());
         if (o_axil_bresp == RESP_OKAY) begin
           if ({addr[ADDR_W-1:2], 2'b00} == DA_HOLD) begin
-            hold_word       = merge(hold_word, data, mask);
+            hold_word = merge(hold_word, data, mask);
             release_epoch++;
           end
           if ({addr[ADDR_W-1:2], 2'b00} == DA_RELEASE) begin
-            step_prev       = step_cfg;
-            release_word    = merge(release_word, data, mask);
+            step_prev    = step_cfg;
+            release_word = merge(release_word, data, mask);
             release_epoch++;
           end
         end
@@ -163,10 +163,10 @@ module mrm_dpc_port_checker
             if (fall_seen[c]) rate_ok[c] = since_fall[c] >= interval_cfg;
             else rate_ok[c] = since_rise[c] >= hold_cfg + interval_cfg;
           end
-          since_fall[c]     = 0;
-          fall_seen[c]      = 1;
-          interval_void[c]  = 0;
-          step_loose[c]     = 0;
+          since_fall[c]    = 0;
+          fall_seen[c]     = 1;
+          interval_void[c] = 0;
+          step_loose[c]    = 0;
         end
 
         // Enabled count over the last WINDOW cycles at a constant level
@@ -225,8 +225,10 @@ module mrm_dpc_port_checker
 
     a_window_count :
     assert property (@(posedge i_clk) running |-> window_ok[c])
-    else check(0, $sformatf("cluster %0d: %0d enabled cycles of 256 at level %0d",
-                            c, enabled_count[c], o_level[c]));
+    else
+      check(0, $sformatf(
+            "cluster %0d: %0d enabled cycles of 256 at level %0d", c, enabled_count[c], o_level[c]
+            ));
   end
 
   a_equal_level_spread :
@@ -235,27 +237,41 @@ module mrm_dpc_port_checker
 
   // Fail-open from the first edge with the reset input low until the release
   a_reset_fail_open :
-  assert property (@(posedge i_clk) !$past(i_rst_n) || !$past(i_rst_n, 2) || !$past(i_rst_n, 3) |->
-      o_issue_en == '1 && o_level == '0 && !o_irq)
+  assert property (@(posedge i_clk) !$past(
+      i_rst_n
+  ) || !$past(
+      i_rst_n, 2
+  ) || !$past(
+      i_rst_n, 3
+  ) |-> o_issue_en == '1 && o_level == '0 && !o_irq)
   else check(0, "outputs not fail-open in reset");
 
   // No transfer until the internal reset is released, two cycles after the
   // reset input is first sampled high
   a_reset_no_ready :
-  assert property (@(posedge i_clk) !i_rst_n || !$past(i_rst_n) || !$past(i_rst_n, 2) |->
-      !o_axil_awready && !o_axil_wready && !o_axil_arready && !o_axil_bvalid && !o_axil_rvalid)
+  assert property (@(posedge i_clk) !i_rst_n || !$past(
+      i_rst_n
+  ) || !$past(
+      i_rst_n, 2
+  ) |-> !o_axil_awready && !o_axil_wready && !o_axil_arready && !o_axil_bvalid && !o_axil_rvalid)
   else check(0, "bus ready or response in reset");
 
   a_bvalid_held :
   assert property (@(posedge i_clk)
       i_rst_n && o_axil_bvalid && !i_axil_bready |=>
-      !i_rst_n || (o_axil_bvalid && $stable(o_axil_bresp)))
+      !i_rst_n || (o_axil_bvalid && $stable(
+      o_axil_bresp
+  )))
   else check(0, "bvalid or bresp changed before bready");
 
   a_rvalid_held :
   assert property (@(posedge i_clk)
       i_rst_n && o_axil_rvalid && !i_axil_rready |=>
-      !i_rst_n || (o_axil_rvalid && $stable(o_axil_rdata) && $stable(o_axil_rresp)))
+      !i_rst_n || (o_axil_rvalid && $stable(
+      o_axil_rdata
+  ) && $stable(
+      o_axil_rresp
+  )))
   else check(0, "rvalid, rdata or rresp changed before rready");
 
   a_bresp_legal :
@@ -297,8 +313,13 @@ module mrm_dpc_port_checker
   cover property (@(posedge i_clk) i_rst_n && (i_axil_awvalid || i_axil_arvalid) ##1 !i_rst_n);
 
   c_first_cycle_access :
-  cover property (@(posedge i_clk) i_rst_n && $past(i_rst_n) && $past(i_rst_n, 2) &&
-                  !$past(i_rst_n, 3) && i_axil_arvalid && o_axil_arready);
+  cover property (@(posedge i_clk) i_rst_n && $past(
+      i_rst_n
+  ) && $past(
+      i_rst_n, 2
+  ) && !$past(
+      i_rst_n, 3
+  ) && i_axil_arvalid && o_axil_arready);
 `endif
 
   // ---------------------------------------------------------------------------

@@ -10,7 +10,7 @@ package mrm_dpc_tb_pkg;
   int unsigned pass_count = 0;
   int unsigned fail_count = 0;
   int unsigned fail_print_limit = 40;
-  longint      cycle_now = 0;
+  longint cycle_now = 0;
 
   function automatic void check(input bit ok, input string what);
     if (ok) begin

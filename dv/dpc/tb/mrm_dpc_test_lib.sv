@@ -198,11 +198,21 @@ module mrm_dpc_test_lib
   // ---------------------------------------------------------------------------
   // Each read is compared with the model by the model checker, so reading the
   // results after every commit compares every committed update.
-  bit     results_on = 0;
-  int     results_read = 0;
-  addr_t  result_regs[] = '{DA_UPDATES, DA_POWER, DA_AVG_SHORT, DA_AVG_LONG, DA_CAP_DEMAND,
-                            DA_PL1_DEMAND, DA_PL2_DEMAND, DA_ICC_DEMAND, DA_DMAX,
-                            DA_ENERGY_LO, DA_ENERGY_HI};
+  bit results_on = 0;
+  int results_read = 0;
+  addr_t result_regs[] = '{
+      DA_UPDATES,
+      DA_POWER,
+      DA_AVG_SHORT,
+      DA_AVG_LONG,
+      DA_CAP_DEMAND,
+      DA_PL1_DEMAND,
+      DA_PL2_DEMAND,
+      DA_ICC_DEMAND,
+      DA_DMAX,
+      DA_ENERGY_LO,
+      DA_ENERGY_HI
+  };
 
   task automatic results_reader();
     int seen;

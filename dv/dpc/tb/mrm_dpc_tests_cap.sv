@@ -53,7 +53,7 @@ module mrm_dpc_tests_cap
 
   // Wait for the commit of the next strobe update seen through UPDATES
   task automatic wait_updates(input int count, input longint limit, output bit reached);
-    data_t data;
+    data_t  data;
     longint start;
     start   = tb_dpc.cycle;
     reached = 0;
@@ -76,8 +76,13 @@ module mrm_dpc_tests_cap
       expected = (c < r) ? q + 1 : q;
       total += tb_dpc.o_level[c];
       check(tb_dpc.o_level[c] == level_t'(expected), $sformatf(
-            "%s: cluster %0d level %0d, expected %0d of demand %0d", what, c, tb_dpc.o_level[c],
-            expected, demand));
+            "%s: cluster %0d level %0d, expected %0d of demand %0d",
+            what,
+            c,
+            tb_dpc.o_level[c],
+            expected,
+            demand
+            ));
     end
   endtask
 
@@ -213,6 +218,7 @@ module mrm_dpc_tests_cap
     int demand;
     int updates;
     bit reached;
+    bit any_demand;
     data_t data;
 
     limit = random_range(2000, 6000);
@@ -223,13 +229,16 @@ module mrm_dpc_tests_cap
     tb_dpc.u_lib.wr(DA_ICC_HYST, data_t'(hyst));
     tb_dpc.u_lib.wr(DA_ICC_STEP, data_t'(step));
     tb_dpc.u_lib.wr(DA_CTRL, 32'h11);
-    demand  = 0;
-    updates = 0;
+    demand     = 0;
+    updates    = 0;
+    any_demand = 0;
 
     // One strobe at a time, each judged against the limiter rule
     repeat (60) begin
       int curr;
-      case (random_below(4))
+      case (random_below(
+          4
+      ))
         0: curr = limit + random_range(1, 500);
         1: curr = limit - hyst + random_range(0, hyst);
         2: curr = limit - hyst - random_range(1, 500);
@@ -241,14 +250,15 @@ module mrm_dpc_tests_cap
       wait_updates(updates, 300, reached);
       if (curr > limit) demand = (demand + step > 4096) ? 4096 : demand + step;
       else if (curr < limit - hyst) demand = (demand - step < 0) ? 0 : demand - step;
-      tb_dpc.u_lib.rd_check(DA_ICC_DEMAND, data_t'(demand), $sformatf("ICC_DEMAND after %0d",
-                                                                       curr));
+      if (demand > 0) any_demand = 1;
+      tb_dpc.u_lib.rd_check(DA_ICC_DEMAND, data_t'(demand), $sformatf("ICC_DEMAND after %0d", curr
+                            ));
       tb_dpc.u_lib.rd_check(DA_CAP_DEMAND, data_t'(demand), "CAP_DEMAND from the limiter");
       tb_dpc.u_lib.wait_cycles(4);
       check_split(demand, "current limit");
     end
     tb_dpc.u_lib.rd(DA_CAUSE, data);
-    check(data[CAUSE_ICC] == (demand > 0 || data[CAUSE_ICC]), "ICC cause");
+    check(data[CAUSE_ICC] == any_demand, "ICC cause after a demand above 0");
 
     // Disable resets the demand to 0 at the next update
     tb_dpc.u_lib.wr(DA_CTRL, 32'h1);
@@ -322,7 +332,7 @@ module mrm_dpc_tests_cap
   task automatic mean_average(input addr_t addr, input int updates, output real mean,
                               output real peak);
     data_t data;
-    real sum;
+    real   sum;
     sum  = 0.0;
     peak = 0.0;
     for (int k = 0; k < updates; k++) begin
@@ -441,8 +451,8 @@ module mrm_dpc_tests_cap
   // The demand change across the write is judged against its spread between
   // updates at the old and at the new exponent, because a shorter average
   // passes more telemetry noise to the demand on its own
-  task automatic exponent_write(input string label, input addr_t avg_addr,
-                                input addr_t demand_addr, input data_t avg_k);
+  task automatic exponent_write(input string label, input addr_t avg_addr, input addr_t demand_addr,
+                                input data_t avg_k);
     data_t before_avg;
     data_t after_avg;
     int normal_before;
@@ -462,17 +472,16 @@ module mrm_dpc_tests_cap
     jump_percent = 100.0 * (real'(after_avg) - real'(before_avg)) / real'(before_avg);
     figure("dp3", {label, "_avg_change_percent"}, $sformatf("%.3f", jump_percent));
     figure("dp3", {label, "_demand_change_at_write"}, $sformatf(
-           "%0d (between updates %0d before, %0d after)", crossing, normal_before,
-           normal_after));
+           "%0d (between updates %0d before, %0d after)", crossing, normal_before, normal_after));
     check(jump_percent < 3.0 && jump_percent > -3.0, $sformatf(
           "%s: average moved %.3f%% across the write", label, jump_percent));
-    check(crossing <= bound, $sformatf("%s: demand changed by %0d at the write, bound %0d",
-                                       label, crossing, bound));
+    check(crossing <= bound, $sformatf(
+          "%s: demand changed by %0d at the write, bound %0d", label, crossing, bound));
   endtask
 
   task automatic dp3();
     real offered;
-    int limit;
+    int  limit;
 
     tb_dpc.u_lib.release_setup(0, 256, 1);
     plant_start(1.0);
@@ -531,12 +540,12 @@ module mrm_dpc_tests_cap
     tb_dpc.u_lib.wait_cycles(4);
     after_total = total_level();
     tb_dpc.u_lib.rd(DA_CAP_DEMAND, demand);
-    figure("dp4", {label, "_demand_change_at_write"}, $sformatf("%0d (between updates %0d)",
-                                                                 crossing, normal));
-    check(after_total == int'(demand), $sformatf("%s: total level %0d, demand %0d", label,
-                                                 after_total, demand));
-    check(crossing <= 2 * normal + 8, $sformatf("%s: demand changed by %0d at the write",
-                                                label, crossing));
+    figure("dp4", {label, "_demand_change_at_write"}, $sformatf(
+           "%0d (between updates %0d)", crossing, normal));
+    check(after_total == int'(demand), $sformatf(
+          "%s: total level %0d, demand %0d", label, after_total, demand));
+    check(crossing <= 2 * normal + 8, $sformatf(
+          "%s: demand changed by %0d at the write", label, crossing));
   endtask
 
   task automatic map_target(input string label, input data_t class_map);
@@ -549,7 +558,7 @@ module mrm_dpc_tests_cap
 
   task automatic dp4();
     real offered;
-    int limit;
+    int  limit;
 
     tb_dpc.u_lib.release_setup(0, 256, 1);
     plant_start(1.0);
@@ -585,7 +594,7 @@ module mrm_dpc_tests_cap
   // each, so the low word carries every second update. The bench keeps its own
   // sum, and every snapshot read must equal the sum at some commit.
   // Shared by the two branches of the fork below, so kept in the module
-  longint unsigned energy_sums[$];
+  longint unsigned energy_sums  [$];
   longint unsigned energy_total;
   longint          last_strobe;
 
@@ -641,7 +650,7 @@ module mrm_dpc_tests_cap
     disable strobes;
     tb_dpc.u_drv.tlm_periodic(0, 0, 0);
     foreach (energy_sums[k])
-    if (k > 0 && (energy_sums[k] >> 32) != (energy_sums[k-1] >> 32)) carries++;
+      if (k > 0 && (energy_sums[k] >> 32) != (energy_sums[k-1] >> 32)) carries++;
     figure("dp5", "energy_reads", $sformatf("%0d", reads));
     figure("dp5", "low_word_carries", $sformatf("%0d", carries));
     figure("dp5", "energy_final", $sformatf("0x%016h", energy_total));

@@ -39,8 +39,8 @@ module mrm_dpc_tests_droop
   // ---------------------------------------------------------------------------
   // Severity of a raw code, from the thresholds and the offset
   // ---------------------------------------------------------------------------
-  function automatic int severity_of(input int code, input int offset, input int th1,
-                                     input int th2, input int th3);
+  function automatic int severity_of(input int code, input int offset, input int th1, input int th2,
+                                     input int th3);
     if (code <= th3 - offset) return 3;
     if (code <= th2 - offset) return 2;
     if (code <= th1 - offset) return 1;
@@ -108,29 +108,32 @@ module mrm_dpc_tests_droop
           block_edge = tb_dpc.cycle - 1;
         end
       end
-      check(level_seen, $sformatf("sensor %0d code %0d: level %0d never applied", sensor, code,
-                                  levels[sev-1]));
+      check(level_seen, $sformatf(
+            "sensor %0d code %0d: level %0d never applied", sensor, code, levels[sev-1]));
       if (level_seen) begin
         int edges;
         edges = int'(level_edge - take_edge) + 1;
         if (edges > worst_level_edges) worst_level_edges = edges;
-        check(edges <= 3, $sformatf("sensor %0d code %0d: level after %0d edges", sensor, code,
-                                    edges));
+        check(edges <= 3, $sformatf(
+              "sensor %0d code %0d: level after %0d edges", sensor, code, edges));
       end
       if (level_seen && block_seen) begin
         if (sev == 3) begin
           int edges;
           edges = int'(block_edge - take_edge) + 1;
           if (edges > worst_block_edges) worst_block_edges = edges;
-          check(edges <= 3, $sformatf("sensor %0d: first blocked cycle after %0d edges", sensor,
-                                      edges));
+          check(edges <= 3, $sformatf(
+                "sensor %0d: first blocked cycle after %0d edges", sensor, edges));
         end else begin
           int cycles;
           cycles = int'(block_edge - level_edge);
           if (cycles > worst_partial_cycles[sev-1]) worst_partial_cycles[sev-1] = cycles;
           check(cycles <= 512 / levels[sev-1], $sformatf(
-                "sensor %0d level %0d: first blocked cycle %0d cycles after the level", sensor,
-                levels[sev-1], cycles));
+                "sensor %0d level %0d: first blocked cycle %0d cycles after the level",
+                sensor,
+                levels[sev-1],
+                cycles
+                ));
         end
       end else begin
         check(0, $sformatf("sensor %0d code %0d: no blocked cycle", sensor, code));
@@ -149,12 +152,12 @@ module mrm_dpc_tests_droop
 
     figure("droop_latency", "trials", $sformatf("%0d", trials));
     figure("droop_latency", "sample_to_level_edges_max", $sformatf("%0d", worst_level_edges));
-    figure("droop_latency", "sample_to_first_block_edges_max_at_256",
-           $sformatf("%0d", worst_block_edges));
-    figure("droop_latency", "level_to_first_block_cycles_max_at_64",
-           $sformatf("%0d", worst_partial_cycles[0]));
-    figure("droop_latency", "level_to_first_block_cycles_max_at_128",
-           $sformatf("%0d", worst_partial_cycles[1]));
+    figure("droop_latency", "sample_to_first_block_edges_max_at_256", $sformatf(
+           "%0d", worst_block_edges));
+    figure("droop_latency", "level_to_first_block_cycles_max_at_64", $sformatf(
+           "%0d", worst_partial_cycles[0]));
+    figure("droop_latency", "level_to_first_block_cycles_max_at_128", $sformatf(
+           "%0d", worst_partial_cycles[1]));
   endtask
 
   // ===========================================================================
@@ -184,9 +187,9 @@ module mrm_dpc_tests_droop
     check(reached, "stale sensor 3 gives SEV_LEVEL2");
     check(stale_edge - drop_edge >= timeout, $sformatf(
           "stale level after %0d silent cycles, timeout %0d", stale_edge - drop_edge, timeout));
-    figure("stale", "silent_cycles_to_stale_level", $sformatf("%0d for timeout %0d",
-                                                              stale_edge - drop_edge, timeout));
-    check(tb_dpc.o_level[3 + NS] == level_t'(RST_LVL2), "second cluster of sensor 3");
+    figure("stale", "silent_cycles_to_stale_level", $sformatf(
+           "%0d for timeout %0d", stale_edge - drop_edge, timeout));
+    check(tb_dpc.o_level[3+NS] == level_t'(RST_LVL2), "second cluster of sensor 3");
     check(tb_dpc.o_level[2] == 0, "cluster 2 untouched");
     tb_dpc.u_lib.rd_check(DA_STATUS, data_t'((1 << (STATUS_SNS_STALE + 3)) | DPC_ON),
                           "STATUS with sensor 3 stale");
@@ -289,8 +292,14 @@ module mrm_dpc_tests_droop
           if (sev > worst) worst = sev;
         end
         check(tb_dpc.o_level[c] == level_t'(level[worst]), $sformatf(
-              "round %0d cluster %0d mask %02h: level %0d, expected %0d (severity %0d)", rounds,
-              c, mask[c], tb_dpc.o_level[c], level[worst], worst));
+              "round %0d cluster %0d mask %02h: level %0d, expected %0d (severity %0d)",
+              rounds,
+              c,
+              mask[c],
+              tb_dpc.o_level[c],
+              level[worst],
+              worst
+              ));
         if (tb_dpc.o_level[c] == level_t'(level[worst])) matched++;
       end
       tb_dpc.u_drv.sensors_set(255, 1);
@@ -317,10 +326,10 @@ module mrm_dpc_tests_droop
     tb_dpc.u_drv.sensors_plant(1);
     tb_dpc.u_lib.wr(DA_SNS_EN, data_t'((1 << NS) - 1));
     for (int c = 0; c < NC; c++)
-    tb_dpc.u_lib.wr(tb_dpc.u_lib.a_cluster(c), tb_dpc.u_lib.cluster_word(1 << (c % NS), 0));
+      tb_dpc.u_lib.wr(tb_dpc.u_lib.a_cluster(c), tb_dpc.u_lib.cluster_word(1 << (c % NS), 0));
     if (droop_on)
-      tb_dpc.u_lib.wr(DA_THRESH, tb_dpc.u_lib.thresh_word(th1, th1 - BURST_STEP,
-                                                          th1 - 2 * BURST_STEP));
+      tb_dpc.u_lib.wr(DA_THRESH, tb_dpc.u_lib.thresh_word(
+                      th1, th1 - BURST_STEP, th1 - 2 * BURST_STEP));
     tb_dpc.u_lib.release_setup(BURST_HOLD, 8, 16);
     tb_dpc.u_lib.wr(DA_CTRL, droop_on ? 32'h3 : 32'h1);
     tb_dpc.u_lib.wait_cycles(2000);
@@ -355,24 +364,24 @@ module mrm_dpc_tests_droop
     real with_droop;
     real loaded;
     real loaded_with;
-    int th1;
-    int min_cycle;
-    int min_cycle_with;
+    int  th1;
+    int  min_cycle;
+    int  min_cycle_with;
     burst(0, 0, idle, without_droop, loaded, min_cycle);
     th1 = code_of(loaded) - BURST_MARGIN;
     burst(1, th1, idle, with_droop, loaded_with, min_cycle_with);
-    figure("first_droop", "minimum_cycles_after_step", $sformatf("%0d without, %0d with",
-                                                                 min_cycle, min_cycle_with));
+    figure("first_droop", "minimum_cycles_after_step", $sformatf(
+           "%0d without, %0d with", min_cycle, min_cycle_with));
     figure("first_droop", "idle_die_v", $sformatf("%.4f", idle));
     figure("first_droop", "loaded_die_v", $sformatf("%.4f", loaded));
-    figure("first_droop", "thresholds_codes", $sformatf("%0d %0d %0d", th1, th1 - BURST_STEP,
-                                                        th1 - 2 * BURST_STEP));
+    figure("first_droop", "thresholds_codes", $sformatf(
+           "%0d %0d %0d", th1, th1 - BURST_STEP, th1 - 2 * BURST_STEP));
     figure("first_droop", "minimum_without_droop_path_v", $sformatf("%.4f", without_droop));
     figure("first_droop", "minimum_with_droop_path_v", $sformatf("%.4f", with_droop));
-    figure("first_droop", "undershoot_below_loaded_without_mv",
-           $sformatf("%.1f", 1000.0 * (loaded - without_droop)));
-    figure("first_droop", "undershoot_below_loaded_with_mv",
-           $sformatf("%.1f", 1000.0 * (loaded - with_droop)));
+    figure("first_droop", "undershoot_below_loaded_without_mv", $sformatf(
+           "%.1f", 1000.0 * (loaded - without_droop)));
+    figure("first_droop", "undershoot_below_loaded_with_mv", $sformatf(
+           "%.1f", 1000.0 * (loaded - with_droop)));
     check(without_droop < loaded, "the burst undershoots the loaded rail");
     check(with_droop > 0.5 && without_droop > 0.5, "die voltage inside the sensor range");
   endtask

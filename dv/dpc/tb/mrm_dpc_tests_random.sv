@@ -35,7 +35,9 @@ module mrm_dpc_tests_random
     int th1;
     int th2;
 
-    case (random_below(16))
+    case (random_below(
+        16
+    ))
       0: begin
         addr = DA_CTRL;
         data = data_t'(random_below(64) | (random_below(4) != 0));
@@ -104,8 +106,8 @@ module mrm_dpc_tests_random
         data = random32();
       end
     endcase
-    tb_dpc.u_axi.write_raw(addr, data, (random_below(8) == 0) ? 4'(random_below(16)) : 4'hF,
-                           resp, aborted);
+    tb_dpc.u_axi.write_raw(addr, data, (random_below(8) == 0) ? 4'(random_below(16)) : 4'hF, resp,
+                           aborted);
   endtask
 
   task automatic random_read();
@@ -127,7 +129,7 @@ module mrm_dpc_tests_random
     tb_dpc.u_lib.wr(DA_CTRL, 32'h3F);
     tb_dpc.u_lib.wr(DA_THRESH, tb_dpc.u_lib.thresh_word(140, 130, 120));
     for (int c = 0; c < NC; c++)
-    tb_dpc.u_lib.wr(tb_dpc.u_lib.a_cluster(c), tb_dpc.u_lib.cluster_word(1 << (c % NS), 0));
+      tb_dpc.u_lib.wr(tb_dpc.u_lib.a_cluster(c), tb_dpc.u_lib.cluster_word(1 << (c % NS), 0));
     if (use_plant) begin
       for (int c = 0; c < NC; c++) dpc_plant_workload(c, real'(random_below(101)) / 100.0);
       dpc_plant_set("settle", 0.0);
@@ -151,19 +153,25 @@ module mrm_dpc_tests_random
       end
       while (tb_dpc.cycle < stop) begin
         tb_dpc.u_lib.wait_cycles(random_range(1, 400));
-        case (random_below(6))
+        case (random_below(
+            6
+        ))
           0: tb_dpc.u_drv.alert_set(random_below(2));
-          1: if (use_plant) dpc_plant_workload(random_below(NC), real'(random_below(101)) / 100.0);
-             else tb_dpc.u_drv.tlm_values(random_range(16'h1400, 16'h1C00), random_below(16'h4000));
-          2: if (!use_plant) begin
-               int sensor;
-               sensor = random_below(NS);
-               tb_dpc.u_drv.sensor_set(sensor, random_range(80, 160), random_below(8) != 0);
-             end
-          3: if (use_plant) for (int c = 0; c < NC; c++)
-               dpc_plant_workload(c, (random_below(2) == 0) ? 0.0 : 1.0);
-             else tb_dpc.u_drv.tlm_periodic(random_range(10, 400), 16'h1800,
-                                            random_below(16'h4000), random_below(100));
+          1:
+          if (use_plant) dpc_plant_workload(random_below(NC), real'(random_below(101)) / 100.0);
+          else tb_dpc.u_drv.tlm_values(random_range(16'h1400, 16'h1C00), random_below(16'h4000));
+          2:
+          if (!use_plant) begin
+            int sensor;
+            sensor = random_below(NS);
+            tb_dpc.u_drv.sensor_set(sensor, random_range(80, 160), random_below(8) != 0);
+          end
+          3:
+          if (use_plant)
+            for (int c = 0; c < NC; c++) dpc_plant_workload(c, (random_below(2) == 0) ? 0.0 : 1.0);
+          else
+            tb_dpc.u_drv.tlm_periodic(random_range(10, 400), 16'h1800, random_below(16'h4000),
+                                      random_below(100));
           4: if (!use_plant) tb_dpc.u_drv.sensors_set(150, 1);
           default: ;
         endcase
@@ -171,8 +179,8 @@ module mrm_dpc_tests_random
     join
     tb_dpc.u_drv.alert_set(0);
     figure("random", "mode", use_plant ? "plant" : "direct");
-    figure("random", "bus_writes_reads", $sformatf("%0d %0d", tb_dpc.u_axi.write_count,
-                                                   tb_dpc.u_axi.read_count));
+    figure("random", "bus_writes_reads", $sformatf(
+           "%0d %0d", tb_dpc.u_axi.write_count, tb_dpc.u_axi.read_count));
   endtask
 
 endmodule

@@ -35,10 +35,23 @@ module mrm_dpc_tests_regs
   // ===========================================================================
   // Reset values
   // ===========================================================================
-  addr_t read_only_regs[] = '{DA_UPDATES, DA_POWER, DA_AVG_SHORT, DA_AVG_LONG, DA_PEAK_CURR,
-                              DA_CAP_DEMAND, DA_PL1_DEMAND, DA_PL2_DEMAND, DA_ICC_DEMAND,
-                              DA_DMAX, DA_OVERRUNS, DA_TLM_LAST, DA_INTERVAL, DA_ENERGY_LO,
-                              DA_ENERGY_HI};
+  addr_t read_only_regs[] = '{
+      DA_UPDATES,
+      DA_POWER,
+      DA_AVG_SHORT,
+      DA_AVG_LONG,
+      DA_PEAK_CURR,
+      DA_CAP_DEMAND,
+      DA_PL1_DEMAND,
+      DA_PL2_DEMAND,
+      DA_ICC_DEMAND,
+      DA_DMAX,
+      DA_OVERRUNS,
+      DA_TLM_LAST,
+      DA_INTERVAL,
+      DA_ENERGY_LO,
+      DA_ENERGY_HI
+  };
 
   typedef struct {
     addr_t addr;
@@ -83,7 +96,8 @@ module mrm_dpc_tests_regs
     entries.push_back('{tb_dpc.u_lib.a_cluster(c), 0, $sformatf("CLUSTER%0d", c)});
     foreach (read_only_regs[r]) entries.push_back('{read_only_regs[r], 0, "telemetry"});
     for (int s = 0; s < NS; s++)
-    entries.push_back('{tb_dpc.u_lib.a_sns_stat(s), data_t'(CORR_NONE), $sformatf("SNS_STAT%0d", s)});
+    entries.push_back('{tb_dpc.u_lib.a_sns_stat(s), data_t'(CORR_NONE), $sformatf("SNS_STAT%0d", s)
+                      });
     for (int c = 0; c < NC; c++) begin
       entries.push_back('{tb_dpc.u_lib.a_level(c), 0, $sformatf("LEVEL%0d", c)});
       entries.push_back('{tb_dpc.u_lib.a_blocked_lo(c) + 4, 0, $sformatf("BLOCKED_HI%0d", c)});
@@ -94,7 +108,7 @@ module mrm_dpc_tests_regs
     reg_value_t entries[$];
     reset_table(entries);
     foreach (entries[r])
-    tb_dpc.u_lib.rd_check(entries[r].addr, entries[r].value, {when, " ", entries[r].name});
+      tb_dpc.u_lib.rd_check(entries[r].addr, entries[r].value, {when, " ", entries[r].name});
   endtask
 
   // ===========================================================================
@@ -118,8 +132,19 @@ module mrm_dpc_tests_regs
   task automatic regs();
     range_case_t cases[$];
     data_t data;
-    addr_t unmapped[] = '{12'h07C, 12'h0A0, 12'h0BC, 12'h134, 12'h160, 12'h17C, 12'h1C0,
-                          12'h1FC, 12'h280, 12'h400, 12'hFFC};
+    addr_t unmapped[] = '{
+        12'h07C,
+        12'h0A0,
+        12'h0BC,
+        12'h134,
+        12'h160,
+        12'h17C,
+        12'h1C0,
+        12'h1FC,
+        12'h280,
+        12'h400,
+        12'hFFC
+    };
 
     check_reset_values("reset");
 
@@ -129,23 +154,23 @@ module mrm_dpc_tests_regs
     cases.push_back('{DA_SEV_LEVEL3, 255, 300, "SEV_LEVEL3"});
     cases.push_back('{DA_ALERT_LEVEL, 256, 257, "ALERT_LEVEL"});
     cases.push_back('{DA_RELEASE, tb_dpc.u_lib.release_word(256, 65535),
-                      tb_dpc.u_lib.release_word(257, 1), "RELEASE step 257"});
-    cases.push_back('{DA_RELEASE, tb_dpc.u_lib.release_word(1, 1),
-                      tb_dpc.u_lib.release_word(0, 16), "RELEASE step 0"});
-    cases.push_back('{DA_RELEASE, tb_dpc.u_lib.release_word(8, 16),
-                      tb_dpc.u_lib.release_word(8, 0), "RELEASE interval 0"});
+                    tb_dpc.u_lib.release_word(257, 1), "RELEASE step 257"});
+    cases.push_back('{DA_RELEASE, tb_dpc.u_lib.release_word(1, 1), tb_dpc.u_lib.release_word(0, 16),
+                    "RELEASE step 0"});
+    cases.push_back('{DA_RELEASE, tb_dpc.u_lib.release_word(8, 16), tb_dpc.u_lib.release_word(8, 0),
+                    "RELEASE interval 0"});
     for (int k = 0; k < NCLASS; k++)
-    cases.push_back('{tb_dpc.u_lib.a_ceil(k), 256, 257, $sformatf("CEIL%0d", k)});
+      cases.push_back('{tb_dpc.u_lib.a_ceil(k), 256, 257, $sformatf("CEIL%0d", k)});
     cases.push_back('{DA_SAFE_DEMAND, 4096, 4097, "SAFE_DEMAND"});
     cases.push_back('{DA_ICC_STEP, 4096, 8191, "ICC_STEP"});
     cases.push_back('{DA_AVG_K, 32'h0000_1414, 32'h0000_1415, "AVG_K short 21"});
     cases.push_back('{DA_AVG_K, 32'h0000_0000, 32'h0000_1500, "AVG_K long 21"});
     cases.push_back('{tb_dpc.u_lib.a_cluster(3), tb_dpc.u_lib.cluster_word(8'hFF, 256),
-                      tb_dpc.u_lib.cluster_word(8'h01, 257), "CLUSTER3 floor"});
+                    tb_dpc.u_lib.cluster_word(8'h01, 257), "CLUSTER3 floor"});
     cases.push_back('{DA_THRESH, tb_dpc.u_lib.thresh_word(200, 200, 200),
-                      tb_dpc.u_lib.thresh_word(200, 201, 100), "THRESH TH2 above TH1"});
+                    tb_dpc.u_lib.thresh_word(200, 201, 100), "THRESH TH2 above TH1"});
     cases.push_back('{DA_THRESH, tb_dpc.u_lib.thresh_word(120, 100, 80),
-                      tb_dpc.u_lib.thresh_word(120, 100, 101), "THRESH TH3 above TH2"});
+                    tb_dpc.u_lib.thresh_word(120, 100, 101), "THRESH TH3 above TH2"});
     foreach (cases[k]) range_write(cases[k]);
 
     // Unlisted bits are ignored, so only the field is judged
@@ -161,7 +186,8 @@ module mrm_dpc_tests_regs
     // Byte strobes, with the order check on the merged word
     tb_dpc.u_lib.wr(DA_THRESH, tb_dpc.u_lib.thresh_word(100, 50, 20));
     tb_dpc.u_lib.wr_expect(DA_THRESH, 32'h0000_0028, RESP_SLVERR, 4'b0001);
-    tb_dpc.u_lib.rd_check(DA_THRESH, tb_dpc.u_lib.thresh_word(100, 50, 20), "THRESH merged refusal");
+    tb_dpc.u_lib.rd_check(DA_THRESH, tb_dpc.u_lib.thresh_word(100, 50, 20),
+                          "THRESH merged refusal");
     tb_dpc.u_lib.wr_expect(DA_THRESH, 32'hAA00_1E00, RESP_OKAY, 4'b0010);
     tb_dpc.u_lib.rd_check(DA_THRESH, tb_dpc.u_lib.thresh_word(100, 30, 20), "THRESH byte 1");
     tb_dpc.u_lib.wr_expect(DA_HOLD, 32'h1234_5678, RESP_OKAY, 4'b0010);
@@ -431,13 +457,15 @@ module mrm_dpc_tests_regs
 
   task automatic reset_traffic();
     longint release_edge;
-    data_t data;
+    data_t  data;
     for (int round = 0; round < 8; round++) begin
       busy_setup();
       traffic_on = 1;
       fork
         while (traffic_on) begin
-          case (random_below(4))
+          case (random_below(
+              4
+          ))
             0: tb_dpc.u_lib.wr(DA_HOLD, data_t'(random_below(1000)));
             1: tb_dpc.u_lib.rd(DA_ENERGY_LO, data);
             2: tb_dpc.u_lib.rd(tb_dpc.u_lib.a_sns_stat(random_below(NS)), data);
@@ -466,7 +494,7 @@ module mrm_dpc_tests_regs
   // Requests present in the first cycle after the internal reset release
   task automatic first_access();
     longint release_edge;
-    data_t data;
+    data_t  data;
     for (int round = 0; round < 4; round++) begin
       tb_dpc.u_lib.assert_reset();
       tb_dpc.u_lib.wait_cycles(3);
@@ -480,9 +508,10 @@ module mrm_dpc_tests_regs
         tb_dpc.u_lib.rd(DA_SEV_LEVEL2, data);
         begin
           @(posedge i_clk);
-          check(tb_dpc.i_axil_awvalid && tb_dpc.o_axil_awready &&
+          check(
+              tb_dpc.i_axil_awvalid && tb_dpc.o_axil_awready &&
                 tb_dpc.i_axil_wvalid && tb_dpc.o_axil_wready,
-                "write taken at the first edge after the release");
+              "write taken at the first edge after the release");
           check(tb_dpc.i_axil_arvalid && tb_dpc.o_axil_arready,
                 "read taken at the first edge after the release");
         end

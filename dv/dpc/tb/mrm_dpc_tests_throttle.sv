@@ -39,8 +39,8 @@ module mrm_dpc_tests_throttle
     int     level;
   } change_t;
 
-  change_t changes[$];
-  level_t  traced[NC];
+  change_t changes      [ $];
+  level_t  traced       [NC];
   bit      trace_on = 0;
 
   always @(posedge i_clk) begin
@@ -66,8 +66,13 @@ module mrm_dpc_tests_throttle
     foreach (changes[k]) begin
       if (changes[k].cluster != cluster || changes[k].at_edge <= origin) continue;
       check(changes[k].at_edge - last_edge == ((falls == 0) ? hold + interval : interval),
-            $sformatf("%s: fall %0d %0d edges after the last, expected %0d", what, falls,
-                      changes[k].at_edge - last_edge, (falls == 0) ? hold + interval : interval));
+            $sformatf(
+            "%s: fall %0d %0d edges after the last, expected %0d",
+            what,
+            falls,
+            changes[k].at_edge - last_edge,
+            (falls == 0) ? hold + interval : interval
+            ));
       check(changes[k].level == ((previous - step > to_level) ? previous - step : to_level),
             $sformatf("%s: fell from %0d to %0d", what, previous, changes[k].level));
       previous  = changes[k].level;
@@ -109,8 +114,14 @@ module mrm_dpc_tests_throttle
       tb_dpc.u_lib.wait_cycles(hold + interval * ((high - low) / step + 2) + 10);
       trace_on = 0;
       check_release(cluster, high, low, hold, step, interval, origin, $sformatf(
-                    "cluster %0d %0d to %0d hold %0d step %0d interval %0d", cluster, high, low,
-                    hold, step, interval));
+                    "cluster %0d %0d to %0d hold %0d step %0d interval %0d",
+                    cluster,
+                    high,
+                    low,
+                    hold,
+                    step,
+                    interval
+                    ));
       tb_dpc.u_lib.wr(tb_dpc.u_lib.a_cluster(cluster), 0);
       tb_dpc.u_lib.wait_cycles(hold + 257 * interval);
     end
@@ -228,12 +239,14 @@ module mrm_dpc_tests_throttle
     falls_needed = (256 + step - 1) / step;
     check(!stepped, $sformatf("%s: a level fell by more than RELEASE.STEP", what));
     check(tb_dpc.o_level == '0, $sformatf("%s: drained to 0", what));
-    check(first_fall >= 0 && tb_dpc.cycle - first_fall >= (falls_needed - 1) * interval,
-          $sformatf("%s: drained %0d edges after the first fall, at least %0d expected", what,
-                    tb_dpc.cycle - first_fall, (falls_needed - 1) * interval));
-    figure("drain", {what, "_first_fall_to_zero_cycles"}, $sformatf("%0d for %0d steps of %0d",
-                                                                    tb_dpc.cycle - first_fall,
-                                                                    falls_needed, interval));
+    check(first_fall >= 0 && tb_dpc.cycle - first_fall >= (falls_needed - 1) * interval, $sformatf(
+          "%s: drained %0d edges after the first fall, at least %0d expected",
+          what,
+          tb_dpc.cycle - first_fall,
+          (falls_needed - 1) * interval
+          ));
+    figure("drain", {what, "_first_fall_to_zero_cycles"}, $sformatf(
+           "%0d for %0d steps of %0d", tb_dpc.cycle - first_fall, falls_needed, interval));
   endtask
 
   task automatic drain();
@@ -278,7 +291,7 @@ module mrm_dpc_tests_throttle
           "capped level %0d falling in DRAIN", tb_dpc.o_level[3]));
     tb_dpc.u_drv.sensor_set(3, 90, 1);
     tb_dpc.u_lib.wait_cycles(4);
-    check(tb_dpc.o_level[3] == 256 && tb_dpc.o_level[3 + NS] == 256,
+    check(tb_dpc.o_level[3] == 256 && tb_dpc.o_level[3+NS] == 256,
           "a droop during the drain throttles");
     check(!tb_dpc.o_issue_en[3], "cluster 3 stopped by the droop in DRAIN");
     tb_dpc.u_drv.sensor_set(3, 150, 1);
@@ -329,7 +342,7 @@ module mrm_dpc_tests_throttle
 
   task automatic dp1();
     int common;
-    int counts[NC];
+    int counts [NC];
     tb_dpc.u_lib.droop_setup(140, 120, 100);
     tb_dpc.u_lib.release_setup(0, 256, 1);
     tb_dpc.u_lib.wr(DA_SEV_LEVEL1, 64);
@@ -358,8 +371,7 @@ module mrm_dpc_tests_throttle
       tb_dpc.u_lib.wr(tb_dpc.u_lib.a_cluster(c), tb_dpc.u_lib.cluster_word(0, common));
       tb_dpc.u_drv.tlm_once(16'h1800, 16'h0400);
       tb_dpc.u_lib.wait_cycles(100);
-      check(tb_dpc.u_lib.common_level() == common, $sformatf("common level %0d reached",
-                                                               common));
+      check(tb_dpc.u_lib.common_level() == common, $sformatf("common level %0d reached", common));
 
       // Exactly 256 - L enabled cycles of every cluster over 256 cycles
       for (int c = 0; c < NC; c++) counts[c] = 0;
@@ -368,16 +380,16 @@ module mrm_dpc_tests_throttle
         for (int c = 0; c < NC; c++) counts[c] += tb_dpc.o_issue_en[c];
       end
       for (int c = 0; c < NC; c++)
-      check(counts[c] == 256 - common, $sformatf("cluster %0d: %0d enabled of 256 at level %0d",
-                                                 c, counts[c], common));
+      check(counts[c] == 256 - common, $sformatf(
+            "cluster %0d: %0d enabled of 256 at level %0d", c, counts[c], common));
       figure("dp1", "common_level", $sformatf("%0d", common));
     end
     dp1_on = 0;
     figure("dp1", "common_level_cycles", $sformatf("%0d", dp1_cycles));
     figure("dp1", "worst_deviation_in_clusters", $sformatf("%.3f", real'(dp1_worst) / 256.0));
     check(dp1_cycles > 1000, "enough cycles at a common level");
-    check(dp1_worst <= 256, $sformatf("enabled clusters %.3f from the mean",
-                                      real'(dp1_worst) / 256.0));
+    check(dp1_worst <= 256, $sformatf(
+          "enabled clusters %.3f from the mean", real'(dp1_worst) / 256.0));
   endtask
 
 endmodule

@@ -258,7 +258,7 @@ module tb_dpc;
       "dp3":    return 4_000_000;
       "dp5":    return 1_000_000;
       "random": return 1_000_000;
-      default:      return 1_000_000;
+      default:  return 1_000_000;
     endcase
   endfunction
 
