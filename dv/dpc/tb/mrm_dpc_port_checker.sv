@@ -40,7 +40,12 @@ module mrm_dpc_port_checker
   logic [2:0] run_history;
   logic       running;
 
+  // The outputs are judged from the second edge, after the first edge has
+  // seen the reset input low
+  bit         started = 0;
+
   always_ff @(posedge i_clk) run_history <= {run_history[1:0], i_rst_n};
+  always_ff @(posedge i_clk) started <= 1;
   assign running = i_rst_n && (&run_history);
 
   // ---------------------------------------------------------------------------
@@ -235,25 +240,18 @@ module mrm_dpc_port_checker
   assert property (@(posedge i_clk) running |-> spread_ok)
   else check(0, $sformatf("%0d clusters enabled at common level %0d", enabled_now, o_level[0]));
 
-  // Fail-open from the first edge with the reset input low until the release
+  // Fail-open from the first edge with the reset input low until the release,
+  // and no transfer until the internal reset is released two cycles after the
+  // reset input is first sampled high
   a_reset_fail_open :
-  assert property (@(posedge i_clk) !$past(
-      i_rst_n
-  ) || !$past(
-      i_rst_n, 2
-  ) || !$past(
-      i_rst_n, 3
-  ) |-> o_issue_en == '1 && o_level == '0 && !o_irq)
+  assert property (@(posedge i_clk)
+      started && !(&run_history) |-> o_issue_en == '1 && o_level == '0 && !o_irq)
   else check(0, "outputs not fail-open in reset");
 
-  // No transfer until the internal reset is released, two cycles after the
-  // reset input is first sampled high
   a_reset_no_ready :
-  assert property (@(posedge i_clk) !i_rst_n || !$past(
-      i_rst_n
-  ) || !$past(
-      i_rst_n, 2
-  ) |-> !o_axil_awready && !o_axil_wready && !o_axil_arready && !o_axil_bvalid && !o_axil_rvalid)
+  assert property (@(posedge i_clk)
+      !(i_rst_n && run_history[0] && run_history[1]) |->
+      !o_axil_awready && !o_axil_wready && !o_axil_arready && !o_axil_bvalid && !o_axil_rvalid)
   else check(0, "bus ready or response in reset");
 
   a_bvalid_held :

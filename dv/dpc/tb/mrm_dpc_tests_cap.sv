@@ -381,16 +381,16 @@ module mrm_dpc_tests_cap
 
   // Burst 50% over PL2 from a light load, judged after three short time
   // constants
-  task automatic pl2();
+  task automatic pl2_run(input string test, input string label, output real over_percent);
     real light;
     real offered;
     real mean;
     real peak;
-    real over_percent;
+    real highest;
     int limit;
     longint tc_cycles;
+    data_t data;
 
-    tb_dpc.u_lib.release_setup(0, 256, 1);
     plant_start(1.0);
     tb_dpc.u_lib.wr(DA_CTRL, 32'h1);
     mean_power(16, offered);
@@ -399,22 +399,36 @@ module mrm_dpc_tests_cap
     mean_power(16, light);
     limiter_setup(21'h1F_FFFF, limit);
     tb_dpc.u_lib.wr(DA_CTRL, 32'h9);
-    tb_dpc.u_lib.results_start();
     tb_dpc.u_lib.wait_cycles(40 * TLM_PERIOD);
 
+    // The burst, with the highest short average of its first three time
+    // constants kept as a figure
     set_workload(1.0);
     tc_cycles = longint'(TLM_PERIOD) << REC_K_SHORT;
-    tb_dpc.u_lib.wait_cycles(3 * tc_cycles);
+    highest   = 0.0;
+    for (longint k = 0; k < 3 * tc_cycles / TLM_PERIOD; k++) begin
+      tb_dpc.u_lib.wait_cycles(TLM_PERIOD);
+      tb_dpc.u_lib.rd(DA_AVG_SHORT, data);
+      if (real'(data) > highest) highest = real'(data);
+    end
     mean_average(DA_AVG_SHORT, 200, mean, peak);
     over_percent = 100.0 * (peak - real'(limit)) / real'(limit);
+    figure(test, {label, "light_w"}, $sformatf("%.2f", light * POWER_LSB_W));
+    figure(test, {label, "offered_w"}, $sformatf("%.2f", offered * POWER_LSB_W));
+    figure(test, {label, "pl2_w"}, $sformatf("%.2f", real'(limit) * POWER_LSB_W));
+    figure(test, {label, "avg_short_highest_in_3_tc_w"}, $sformatf("%.2f", highest * POWER_LSB_W));
+    figure(test, {label, "avg_short_mean_w"}, $sformatf("%.2f", mean * POWER_LSB_W));
+    figure(test, {label, "avg_short_peak_over_percent"}, $sformatf("%.3f", over_percent));
+    check(over_percent <= 2.0, $sformatf("%s short average %.3f%% over PL2", label, over_percent));
+  endtask
+
+  task automatic pl2();
+    real over_percent;
+    tb_dpc.u_lib.release_setup(0, 256, 1);
+    tb_dpc.u_lib.results_start();
+    pl2_run("pl2", "", over_percent);
     tb_dpc.u_lib.results_stop();
-    figure("pl2", "light_w", $sformatf("%.2f", light * POWER_LSB_W));
-    figure("pl2", "offered_w", $sformatf("%.2f", offered * POWER_LSB_W));
-    figure("pl2", "pl2_w", $sformatf("%.2f", real'(limit) * POWER_LSB_W));
-    figure("pl2", "avg_short_mean_w", $sformatf("%.2f", mean * POWER_LSB_W));
-    figure("pl2", "avg_short_peak_over_percent", $sformatf("%.3f", over_percent));
     figure("pl2", "updates_read", $sformatf("%0d", tb_dpc.u_lib.results_read));
-    check(over_percent <= 2.0, $sformatf("short average %.3f%% over PL2", over_percent));
   endtask
 
   // ===========================================================================
@@ -550,10 +564,15 @@ module mrm_dpc_tests_cap
 
   task automatic map_target(input string label, input data_t class_map);
     real error_percent;
+    real over_percent;
     tb_dpc.u_lib.reset_dut(8);
     tb_dpc.u_lib.release_setup(0, 256, 1);
     tb_dpc.u_lib.wr(DA_CLASS_MAP, class_map);
-    pl1_run("dp4", label, error_percent);
+    pl1_run("dp4", {label, "pl1_"}, error_percent);
+    tb_dpc.u_lib.reset_dut(8);
+    tb_dpc.u_lib.release_setup(0, 256, 1);
+    tb_dpc.u_lib.wr(DA_CLASS_MAP, class_map);
+    pl2_run("dp4", {label, "pl2_"}, over_percent);
   endtask
 
   task automatic dp4();

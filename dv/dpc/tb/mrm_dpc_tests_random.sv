@@ -141,6 +141,7 @@ module mrm_dpc_tests_random
       tb_dpc.u_drv.tlm_periodic(random_range(40, 400), 16'h1800, 16'h0800, random_below(200));
     end
 
+    tb_dpc.u_lib.results_start();
     stop = tb_dpc.cycle + RUN_CYCLES;
     fork
       while (tb_dpc.cycle < stop) begin
@@ -178,7 +179,9 @@ module mrm_dpc_tests_random
       end
     join
     tb_dpc.u_drv.alert_set(0);
+    tb_dpc.u_lib.results_stop();
     figure("random", "mode", use_plant ? "plant" : "direct");
+    figure("random", "updates_read", $sformatf("%0d", tb_dpc.u_lib.results_read));
     figure("random", "bus_writes_reads", $sformatf(
            "%0d %0d", tb_dpc.u_axi.write_count, tb_dpc.u_axi.read_count));
   endtask

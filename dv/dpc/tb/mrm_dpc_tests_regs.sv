@@ -428,27 +428,42 @@ module mrm_dpc_tests_regs
     longint release_edge;
     busy_setup();
 
-    // Fail-open from the first edge with the reset input low
+    // Fail-open from the first edge with the reset input low. Strobes and
+    // samples keep arriving in reset and must be ignored, and they stop
+    // before the release so that none is taken after it.
     tb_dpc.u_lib.assert_reset();
     repeat (2) @(posedge i_clk);
     check(tb_dpc.o_issue_en == '1 && tb_dpc.o_level == '0 && !tb_dpc.o_irq,
           "fail-open one edge into the reset");
-    tb_dpc.u_lib.wait_cycles(20);
-    tb_dpc.u_lib.release_reset(release_edge);
-    tb_dpc.u_lib.wait_cycles(4);
+    tb_dpc.u_lib.wait_cycles(300);
     tb_dpc.u_drv.tlm_periodic(0, 0, 0);
     tb_dpc.u_drv.sensors_set(150, 0);
+    tb_dpc.u_lib.wait_cycles(2);
+    tb_dpc.u_lib.release_reset(release_edge);
+    tb_dpc.u_lib.wait_cycles(4);
     check_reset_values("after reset");
     check(tb_dpc.o_issue_en == '1 && tb_dpc.o_level == '0, "fail-open after the reset");
 
     // One-cycle reset pulse
     busy_setup();
+    tb_dpc.u_drv.tlm_periodic(0, 0, 0);
     tb_dpc.u_lib.assert_reset();
     tb_dpc.u_lib.release_reset(release_edge);
     check(tb_dpc.o_issue_en == '1 && tb_dpc.o_level == '0, "fail-open after a one-cycle reset");
     tb_dpc.u_lib.wait_cycles(4);
-    tb_dpc.u_drv.tlm_periodic(0, 0, 0);
     tb_dpc.u_lib.rd_check(DA_CTRL, 0, "CTRL after a one-cycle reset");
+    tb_dpc.u_lib.rd_check(DA_UPDATES, 0, "UPDATES after a one-cycle reset");
+
+    // An alert high through the release latches its cause as a rise
+    tb_dpc.u_drv.sensors_set(150, 0);
+    tb_dpc.u_drv.alert_set(1);
+    tb_dpc.u_lib.assert_reset();
+    tb_dpc.u_lib.wait_cycles(5);
+    tb_dpc.u_lib.release_reset(release_edge);
+    tb_dpc.u_lib.wait_cycles(6);
+    tb_dpc.u_lib.rd_check(DA_CAUSE, 32'h1 << CAUSE_ALERT,
+                          "ALERT cause of an alert held through reset");
+    tb_dpc.u_drv.alert_set(0);
   endtask
 
   // Reset at a random point of random traffic, several times. Accesses caught
@@ -478,13 +493,13 @@ module mrm_dpc_tests_regs
           tb_dpc.u_lib.assert_reset();
           tb_dpc.u_lib.wait_cycles(random_range(1, 10));
           traffic_on = 0;
+          tb_dpc.u_drv.tlm_periodic(0, 0, 0);
+          tb_dpc.u_drv.sensors_set(150, 0);
           tb_dpc.u_lib.wait_cycles(2);
           tb_dpc.u_lib.release_reset(release_edge);
         end
       join
       tb_dpc.u_lib.wait_cycles(4);
-      tb_dpc.u_drv.tlm_periodic(0, 0, 0);
-      tb_dpc.u_drv.sensors_set(150, 0);
       check_reset_values($sformatf("round %0d", round));
     end
     figure("reset_traffic", "aborted_transfers", $sformatf("%0d", tb_dpc.u_axi.abort_count));
