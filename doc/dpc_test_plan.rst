@@ -146,14 +146,18 @@ DP2    Disable while every cluster is at 256 from a       ``dpc_drain``
        the drain still throttles, and the state reaches
        OFF only at level 0
 DP3    Writes of both exponents up and down while         ``dpc_dp3``
-       capped. The average moves by less than 3% across
-       the write and the demand steps by no more than
-       twice its largest change between updates before
-DP4    Class-map and ceiling writes while capped, with    ``dpc_dp4``
-       the total of the levels equal to the demand after
-       each, and the PL1 target met with one coefficient
-       set for 1, 4 and 16 clusters in class 0 and with
-       an empty class
+       capped, inside the stable range of the
+       recommended gains. The average moves by less than
+       3% across the write, and the demand changes by no
+       more than twice its largest change between
+       updates at the old or the new exponent, plus 8
+DP4    Class-map and ceiling writes while capped. After   ``dpc_dp4``
+       each, the total of the levels equals the demand,
+       and the demand changes by no more than twice its
+       largest change between updates before, plus 8.
+       The PL1 and PL2 targets are met with one
+       coefficient set for 1, 4 and 16 clusters in class
+       0 and with an empty class
 DP5    Energy read as a snapshot across more than 50      ``dpc_dp5``
        low-word carries, each value equal to the sum at
        some commit as the testbench keeps it, and the
@@ -167,8 +171,15 @@ which shares it.
 5 Figures
 =========
 
-The figures below are measured and printed by the tests. The targets are
-those of the DPC Block Specification and its recommended settings.
+The figures below are measured and printed by the tests. The power-cap
+tests run the recommended settings of the DPC Block Specification, section 9,
+on the plant at full work. The offered power is the mean of 16 updates with
+the limiters off, and PL1 is set to it divided by 1.3 and PL2 to it divided
+by 1.5. The PL1 figure is the mean of AVG_LONG over 64 updates that start 5
+long time constants after the limiter is enabled. The PL2 burst starts from
+a workload of 0.2 with the limiter settled, and its figure is the highest
+AVG_SHORT of the 200 updates that start 3 short time constants after the
+burst.
 
 ===============================================  ==================  =====================
 Figure                                           Target              Test
@@ -178,7 +189,7 @@ and to the first blocked cycle at level 256
 First blocked cycle at a lower level L           512 / L cycles      ``dpc_droop_latency``
 Long average, offered load 30% over PL1, after   within 1% of PL1    ``dpc_pl1``, ``dpc_dp4``
 5 long time constants
-Short average, burst 50% over PL2, after 3       at most 2% over     ``dpc_pl2``
+Short average, burst 50% over PL2, after 3       at most 2% over     ``dpc_pl2``, ``dpc_dp4``
 short time constants                             PL2
 First-droop minimum of an all-cluster burst      measured only       ``dpc_first_droop``
 from idle, with and without the droop path
