@@ -105,17 +105,12 @@ module mrm_dpc_drivers
         o_tlm_curr <= tlm_curr_set;
       end
     end
-    if (strobe) tlm_sent++;
     o_tlm_valid <= strobe;
   end
 
   // ---------------------------------------------------------------------------
   // Test controls
   // ---------------------------------------------------------------------------
-  function automatic void sensor_plant(input int sensor, input bit on);
-    sns_from_plant[sensor] = on;
-  endfunction
-
   function automatic void sensors_plant(input bit on);
     for (int s = 0; s < NS; s++) sns_from_plant[s] = on;
   endfunction

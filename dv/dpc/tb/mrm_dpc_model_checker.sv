@@ -62,7 +62,6 @@ module mrm_dpc_model_checker
   sample_t       history             [ DEPTH];
   longint        edge_count = 0;
 
-  bit            enabled = 1;
   bit            compare_on = 0;
 
   // Bus requests between handshake and response
@@ -116,8 +115,6 @@ module mrm_dpc_model_checker
     addr       = ar_queue.pop_front();
     model_resp = dpc_ref_read(int'(addr), model_data, 0);
     reads_compared++;
-    if (read_count.exists(addr)) read_count[addr]++;
-    else read_count[addr] = 1;
     check(int'(rresp) == model_resp, $sformatf(
           "read 0x%03h: resp %0d, model %0d", addr, rresp, model_resp));
     if (model_resp == int'(RESP_OKAY))
@@ -189,7 +186,7 @@ module mrm_dpc_model_checker
     new_b = o_axil_bvalid === 1'b1 && (!bvalid_prev || bready_prev);
     new_r = o_axil_rvalid === 1'b1 && (!rvalid_prev || rready_prev);
 
-    if (enabled && edge_count >= 2) begin
+    if (edge_count >= 2) begin
       if (new_r) apply_read(o_axil_rdata, o_axil_rresp);
       if (new_b) apply_write(o_axil_bresp);
 

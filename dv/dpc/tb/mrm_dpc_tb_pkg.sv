@@ -21,10 +21,6 @@ package mrm_dpc_tb_pkg;
     end
   endfunction
 
-  function automatic void pass_n(input int unsigned count);
-    pass_count += count;
-  endfunction
-
   function automatic void note(input string what);
     $display("%0d NOTE %s", cycle_now, what);
   endfunction

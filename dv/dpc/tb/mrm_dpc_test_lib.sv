@@ -6,7 +6,6 @@ module mrm_dpc_test_lib
   import mrm_axil_pkg::*;
   import mrm_dpc_pkg::*;
   import mrm_dpc_reg_pkg::*;
-  import mrm_dpc_dpi_pkg::*;
   import mrm_dpc_tb_pkg::*;
 #(
     parameter int NS = NS_MAX,
@@ -15,16 +14,6 @@ module mrm_dpc_test_lib
     input  logic i_clk,
     output logic o_rst_n
 );
-
-  localparam real CYCLES_PER_US = 360.0;
-
-  // CTRL words
-  localparam data_t CTRL_ON = 32'h1;
-  localparam data_t CTRL_DROOP = 32'h2;
-  localparam data_t CTRL_PL1 = 32'h4;
-  localparam data_t CTRL_PL2 = 32'h8;
-  localparam data_t CTRL_ICC = 32'h10;
-  localparam data_t CTRL_ALERT = 32'h20;
 
   longint cycle_r = 0;
   always @(posedge i_clk) cycle_r <= cycle_r + 1;
@@ -36,10 +25,6 @@ module mrm_dpc_test_lib
   // ---------------------------------------------------------------------------
   task automatic wait_cycles(input longint count);
     repeat (count) @(posedge i_clk);
-  endtask
-
-  task automatic wait_us(input real us);
-    wait_cycles(longint'(us * CYCLES_PER_US));
   endtask
 
   task automatic assert_reset();
@@ -239,12 +224,5 @@ module mrm_dpc_test_lib
     results_on = 0;
     wait_cycles(200);
   endtask
-
-  // ---------------------------------------------------------------------------
-  // Model values
-  // ---------------------------------------------------------------------------
-  function automatic longint model(input string name, input int index = 0);
-    return dpc_ref_get(name, index);
-  endfunction
 
 endmodule

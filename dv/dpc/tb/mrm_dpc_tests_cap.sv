@@ -180,12 +180,12 @@ module mrm_dpc_tests_cap
     tb_dpc.u_lib.wr(DA_SAFE_DEMAND, data_t'(safe));
     tb_dpc.u_lib.wait_cycles(3 * (SEQ_LEN + 1));
     check_split(safe, "new safe demand");
-    tb_dpc.u_lib.wr(a_ceil(0), 128);
+    tb_dpc.u_lib.wr(tb_dpc.u_lib.a_ceil(0), 128);
     tb_dpc.u_lib.wait_cycles(3 * (SEQ_LEN + 1));
     tb_dpc.u_lib.rd_check(DA_DMAX, 2048, "DMAX with CEIL0 at 128");
     tb_dpc.u_lib.rd_check(DA_CAP_DEMAND, 2048, "SAFE_DEMAND limited to DMAX");
     check_split(2048, "safe demand at DMAX");
-    tb_dpc.u_lib.wr(a_ceil(0), 256);
+    tb_dpc.u_lib.wr(tb_dpc.u_lib.a_ceil(0), 256);
 
     // Strobes resume: the stale flag falls and the limiters take over
     tb_dpc.u_drv.tlm_periodic(TLM_PERIOD, 16'h1800, 16'h0800);
@@ -203,10 +203,6 @@ module mrm_dpc_tests_cap
     tb_dpc.u_lib.results_stop();
     figure("tlm_stale", "timeout_and_safe_demand", $sformatf("%0d %0d", timeout, safe));
   endtask
-
-  function automatic addr_t a_ceil(input int class_index);
-    return DA_CEIL_BASE + addr_t'(4 * class_index);
-  endfunction
 
   // ===========================================================================
   // Current limiter
@@ -592,10 +588,10 @@ module mrm_dpc_tests_cap
     // Writes while capped
     map_write("eight_to_class1", DA_CLASS_MAP, 32'h5555_0000);
     map_write("one_in_class0", DA_CLASS_MAP, 32'h5555_5554);
-    map_write("ceil1_half", a_ceil(1), 128);
+    map_write("ceil1_half", tb_dpc.u_lib.a_ceil(1), 128);
     map_write("empty_class1", DA_CLASS_MAP, 32'hAAAA_AA00);
-    map_write("ceil0_zero", a_ceil(0), 0);
-    map_write("ceil0_back", a_ceil(0), 256);
+    map_write("ceil0_zero", tb_dpc.u_lib.a_ceil(0), 0);
+    map_write("ceil0_back", tb_dpc.u_lib.a_ceil(0), 256);
     map_write("back_to_class0", DA_CLASS_MAP, 32'h0);
     tb_dpc.u_lib.results_stop();
 

@@ -47,10 +47,6 @@ module mrm_dpc_tests_droop
     return 0;
   endfunction
 
-  function automatic int sign8(input int value);
-    return (value >= 128) ? value - 256 : value;
-  endfunction
-
   // ===========================================================================
   // Sample to level and to the first blocked cycle
   // ===========================================================================

@@ -102,7 +102,8 @@ module mrm_dpc_tests_random
         data = random32();
       end
       default: begin
-        addr = DA_BLOCKED_BASE + addr_t'(random_below(1024));
+        addr = (random_below(2) == 0) ? DA_PEAK_CURR :
+            DA_BLOCKED_BASE + addr_t'(random_below(1024));
         data = random32();
       end
     endcase

@@ -322,7 +322,7 @@ module mrm_dpc_tests_regs
     tb_dpc.u_drv.sensors_set(200, 0);
     for (int s = 0; s < NS; s++) tb_dpc.u_lib.rd(tb_dpc.u_lib.a_sns_stat(s), stat);
 
-    // Sensor 1 (offset -10): 150, 115 (event), 130, 110 (no event), 150, 90
+    // Sensor 1 (offset -10): 150, 115 (event), 128, 110 (no event), 150, 90
     tb_dpc.u_drv.sensor_set(1, 150, 1);
     tb_dpc.u_lib.wait_cycles(3);
     tb_dpc.u_drv.sensor_set(1, 115, 1);
