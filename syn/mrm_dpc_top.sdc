@@ -10,6 +10,10 @@ set tree_latency 190
 create_clock -name clk -period $clock_period [get_ports i_clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
+# Ideal latency of the tree before it is built, replaced by the propagated
+# clock afterwards
+set_clock_latency $tree_latency [get_clocks clk]
+
 # Port delays are referenced to a virtual clock that arrives as late as the
 # estimated clock tree insertion, so that port paths see the same clock
 # arrival as register paths and are not padded for hold.

@@ -10,6 +10,10 @@ set tree_latency 190
 create_clock -name clk -period $clock_period [get_ports i_clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
+# Ideal latency of the tree before it is built, replaced by the propagated
+# clock afterwards
+set_clock_latency $tree_latency [get_clocks clk]
+
 # Port delays are referenced to a virtual clock that arrives as late as the
 # clock tree delivers clk to the registers (180 to 210 ps in the routed
 # block). Referenced to the ideal clock at the pin, the 50 ps minimum input
