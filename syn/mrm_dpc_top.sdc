@@ -8,7 +8,13 @@ set port_min     50
 set tree_latency 190
 
 create_clock -name clk -period $clock_period [get_ports i_clk]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# Hold checks launch and capture on one edge, so the period jitter in the
+# setup figure does not apply to them, and the routed tree carries its own
+# skew. A 50 ps hold uncertainty padded about 7,400 short register paths at
+# the fast corner.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold  10 [get_clocks clk]
 
 # Ideal latency of the tree before it is built, replaced by the propagated
 # clock afterwards
@@ -19,7 +25,8 @@ set_clock_latency $tree_latency [get_clocks clk]
 # arrival as register paths and are not padded for hold.
 create_clock -name port_clk -period $clock_period
 set_clock_latency -source $tree_latency [get_clocks port_clk]
-set_clock_uncertainty 50 [get_clocks port_clk]
+set_clock_uncertainty -setup 50 [get_clocks port_clk]
+set_clock_uncertainty -hold  10 [get_clocks port_clk]
 
 # Port budgets, every data input including i_rst_n
 set data_inputs [delete_from_list [all_inputs] [get_ports {i_clk i_alert}]]
