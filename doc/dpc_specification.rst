@@ -131,10 +131,12 @@ severity is:
 
 A stale counter per sensor counts consecutive cycles whose registered valid
 bit is low, saturating at 65,535, and is cleared by a valid cycle. The sensor
-becomes stale when the counter reaches STALE_CFG.TIMEOUT (a timeout of 0 turns
-stale detection off) and stops being stale in the cycle after a registered
-valid bit is high. The rise of a sensor's stale flag latches its SNS_STALE
-cause. Only enabled sensors count, and a disabled sensor is never stale.
+is stale in every cycle in which the counter is at or above STALE_CFG.TIMEOUT
+(a timeout of 0 turns stale detection off), so it stops being stale in the
+cycle after a registered valid bit is high. The rise of a sensor's stale flag
+latches its SNS_STALE cause. Only enabled sensors count. The counter is held
+at 0 while the sensor or the droop path is disabled, and a disabled sensor is
+never stale.
 
 4.3 Cluster severity
 --------------------
@@ -158,9 +160,9 @@ cycle follows within 512 / L cycles.
 ---------------------
 
 Per enabled sensor, every valid sample updates the lowest corrected code
-(``raw + OFFSET``, s10) and, when its severity is 2 or 3 while the severity of
-the previous valid sample of that sensor was 0 or 1, increments a saturating
-16-bit event count. A valid sample at severity 3 of any enabled sensor latches
+(``raw + OFFSET``, s10, with the OFFSET of the cycle in which the registered
+sample is compared) and, when its severity is 2 or 3 while ``sev_hold`` is 0
+or 1, increments a saturating 16-bit event count. A valid sample at severity 3 of any enabled sensor latches
 the SEV3 cause. Reading SNS_STAT[s] returns both values and, at the edge of the
 read, sets the lowest code to 511 (no sample yet) and the count to 0; a
 sample in the same cycle is counted after the clear.
@@ -176,8 +178,9 @@ reset, saturating at 65,535. A strobe (``i_tlm_valid`` high) is taken at the
 port register together with its interval, which is ``since`` plus one
 (saturating), so strobes 360 cycles apart carry an interval of 360. Each
 captured strobe updates TLM_LAST, INTERVAL and the peak current
-(``PEAK_CURR = max(PEAK_CURR, I)``), and a write of any value to PEAK_CURR
-clears it to 0.
+(``PEAK_CURR = max(PEAK_CURR, I)``) at the edge that captures it, and a write
+of any value to PEAK_CURR clears it to 0. A strobe captured at the edge of the
+clear is taken after the clear, so PEAK_CURR then holds its current.
 
 5.2 Launch, holding register and overrun
 ----------------------------------------
@@ -197,17 +200,21 @@ with, in order of priority:
 A captured strobe that is not launched (the sequence busy, or the holding
 register launched instead) goes into the one-deep holding register. A strobe
 that finds the holding register full overwrites it, increments the saturating
-16-bit OVERRUNS count and latches the OVERRUN cause. A strobe captured at edge
-t with the sequence idle is therefore launched at edge t + 1.
+16-bit OVERRUNS count and latches the OVERRUN cause. A strobe that goes into
+the holding register at the edge that launches the held strobe overwrites
+nothing and is not an overrun. A strobe captured at edge t with the sequence
+idle is therefore launched at edge t + 1.
 
 5.3 Telemetry stale
 -------------------
 
-Telemetry becomes stale when ``since`` reaches TLM_TIMEOUT (0 turns this off)
-and stops being stale at the edge that captures the next strobe. The rise
-latches the TLM_STALE cause. While stale, the cap demand is replaced by
-SAFE_DEMAND limited to DMAX (section 6.6), and the PI integrators and averages
-hold because no strobe update runs.
+Telemetry becomes stale at the edge at which ``since`` becomes equal to or
+greater than TLM_TIMEOUT (0 turns this off), so a write of a timeout below the
+present count makes it stale at the next edge. It stops being stale at the
+edge that captures the next strobe. The rise latches the TLM_STALE cause.
+While stale, the cap demand is replaced by SAFE_DEMAND limited to DMAX
+(section 6.6), and the PI integrators and averages hold because no strobe
+update runs.
 
 6 Power Cap
 ===========
@@ -263,11 +270,12 @@ and sets its integrator to 0.
 6.5 Current limiter
 -------------------
 
-With I the strobe's current, the current-limiter demand ``C`` becomes
-``min(C + ICC_STEP, DMAX)`` when ``I > ICC_LIMIT``, ``max(C - ICC_STEP, 0)``
-when ``I < ICC_LIMIT - ICC_HYST`` (compared as signed values, so never when
-the hysteresis exceeds the limit), and ``min(C, DMAX)`` otherwise. A disabled
-limiter gives 0 and resets C to 0.
+With I the strobe's current and ``C0 = min(C, DMAX)``, the current-limiter
+demand ``C`` becomes ``min(C0 + ICC_STEP, DMAX)`` when ``I > ICC_LIMIT``,
+``max(C0 - ICC_STEP, 0)`` when ``I < ICC_LIMIT - ICC_HYST`` (compared as
+signed values, so never when the hysteresis exceeds the limit), and ``C0``
+otherwise. Taking C0 first keeps the demand within DMAX after a class-map or
+ceiling write has lowered it. A disabled limiter gives 0 and resets C to 0.
 
 6.6 Cap demand and class split
 ------------------------------
@@ -282,7 +290,9 @@ and read back through DMAX.
 The cap demand of a strobe update is ``D = max`` of the enabled demands of
 PL1, PL2 and the current limiter. While telemetry is stale at launch, and in a
 split-only update, ``D = min(SAFE_DEMAND, DMAX)`` and the limiter states and
-demands are left as they are.
+demands are left as they are. A strobe launched from the holding register
+while telemetry is stale is still a strobe update for sections 6.2 and 6.7,
+and only its limiters are left as they are.
 
 Class c receives ``share[c] = clamp(D - B[c], 0, S[c])``. With ``n = n[c]``
 greater than 0, the quotient ``q = floor(share / n)`` is found as
@@ -291,7 +301,8 @@ greater than 0, the quotient ``q = floor(share / n)`` is found as
 is ``r = share - q * n``. The clusters of class c, taken in increasing cluster
 index, receive ``q + 1`` for the first r of them and q for the rest. An empty
 class receives nothing. The cap level of every cluster and the results below
-change together at the commit edge.
+change together at the commit edge. DMAX, CAP_DEMAND and every cap level are 0
+after reset until the first update commits.
 
 6.7 Results and causes
 ----------------------
@@ -299,8 +310,9 @@ change together at the commit edge.
 At the commit edge of a strobe update, POWER, AVG_SHORT, AVG_LONG, ENERGY,
 the demands, CAP_DEMAND, DMAX and the cap levels change, and UPDATES
 increments by one (modulo 2^16). A split-only update changes only CAP_DEMAND,
-DMAX and the cap levels. At the commit of a strobe update, a limiter whose
-demand is above 0 latches its cause (PL1, PL2 or ICC).
+DMAX and the cap levels. At the commit of a strobe update that runs the
+limiters (telemetry not stale at launch), a limiter whose new demand is above
+0 latches its cause (PL1, PL2 or ICC).
 
 6.8 Recommended settings
 ------------------------
@@ -318,9 +330,24 @@ The throttle has three states. OFF after reset: every target is 0 and, because
 every applied level is 0, every issue enable is high (fail-open). ON while
 CTRL.EN is high. DRAIN when CTRL.EN falls in ON: every target except the droop
 level is forced to 0, the applied levels fall through the hold and release of
-section 7.3, and the droop path stays armed. DRAIN goes to OFF in the cycle
-after every applied level is 0, and back to ON when CTRL.EN rises. In OFF the
-droop path has no effect. STATUS.STATE gives the state.
+section 7.3, and the droop path stays armed. In OFF the droop path has no
+effect. STATUS.STATE gives the state.
+
+The state is a register, and the targets of a cycle follow the state held in
+that cycle. At every edge the state changes as below.
+
+=========  =========================================================  ========
+State      Condition in the cycle that the edge ends                  Next
+=========  =========================================================  ========
+OFF        CTRL.EN high                                               ON
+ON         CTRL.EN low                                                DRAIN
+DRAIN      CTRL.EN high                                               ON
+DRAIN      CTRL.EN low, every applied level 0 and every droop level   OFF
+           (section 4.3) 0
+=========  =========================================================  ========
+
+A droop level in a cycle in which every applied level is 0 therefore keeps the
+block in DRAIN, and OFF always starts with every applied level at 0.
 
 7.2 Target
 ----------
@@ -366,10 +393,12 @@ level the number of enabled clusters is within one of NC * (256 - L) / 256.
 --------------------------
 
 Each cluster counts the cycles in which its ``o_issue_en`` is low in a 64-bit
-modular counter. The count is two cycles behind the port. The low word reads
-at BLOCKED_LO[c], and that read copies the high word into a snapshot that
-BLOCKED_HI[c] returns, so a low read followed by a high read gives one
-consistent 64-bit value. ENERGY_LO and ENERGY_HI work the same way.
+modular counter. The count is two cycles behind the port, so a cycle t in
+which ``o_issue_en`` is low is first counted in the value held in cycle t + 2.
+Both words change at the same edge, also at a carry out of the low word. The
+low word reads at BLOCKED_LO[c], and that read copies the high word into a
+snapshot that BLOCKED_HI[c] returns, so a low read followed by a high read
+gives one consistent 64-bit value. ENERGY_LO and ENERGY_HI work the same way.
 
 8 Registers, Causes and Interrupt
 =================================
