@@ -13,10 +13,13 @@
 // =============================================================================
 
 #define CTRL         0x004
+#define STATUS       0x008
 #define CAUSE        0x00C
+#define IRQ_EN       0x010
 #define THRESH       0x018
 #define SEV_LEVEL1   0x01C
 #define SEV_LEVEL3   0x024
+#define STALE_CFG    0x028
 #define HOLD         0x030
 #define RELEASE      0x034
 #define CLASS_MAP    0x038
@@ -51,6 +54,7 @@
 #define DROOP_EN 0x02
 #define PL1_EN   0x04
 #define ICC_EN   0x10
+#define ALERT_EN 0x20
 
 // =============================================================================
 // Checking
@@ -466,6 +470,129 @@ static void test_droop(void)
 }
 
 // =============================================================================
+// Stale flags, alert, causes and interrupt
+// =============================================================================
+
+static void test_tlm_stale(void)
+{
+  start(8, 16);
+  write(IRQ_EN, 1u << 9);
+
+  // The timeout write and the strobe act at the same edge s, so since is 0
+  // after s and reaches 10 after s + 10. Cycle s + 11 is the first stale one.
+  dpc_ref_write(TLM_TIMEOUT, 10, 0xF, 0);
+  strobe(6144, 6400);
+  // A read acts at the next edge and returns the cycle that edge ends
+  step(9);
+  check("tlm stale status before", (read(STATUS) >> 3) & 1, 0);
+  check("tlm stale cause before", (dpc_ref_cause() >> 9) & 1, 0);
+  check("tlm stale status", (read(STATUS) >> 3) & 1, 1);
+  check("tlm stale cause at s + 11", (dpc_ref_cause() >> 9) & 1, 1);
+  check("tlm stale irq one edge later", dpc_ref_irq(), 0);
+  step(1);
+  check("tlm stale irq at s + 12", dpc_ref_irq(), 1);
+
+  // The strobe commits at s + 33, and the first split-only update launches
+  // in the idle cycle s + 34 and commits at s + 66
+  int kinds[70] = {0};
+  for (int k = 13; k < 70; k++) {
+    step(1);
+    if (dpc_ref_committed()) kinds[k] = dpc_ref_commit_kind();
+  }
+  // Launches at s + 1, s + 34 and s + 67
+  check("tlm stale launches", dpc_ref_get("launches", 0), 3);
+  int strobe_edge = -1, split_edge = -1;
+  for (int k = 13; k < 70; k++) {
+    if (kinds[k] == 1) strobe_edge = k;
+    if (kinds[k] == 2 && split_edge < 0) split_edge = k;
+  }
+  check("tlm stale strobe commit", strobe_edge, 33);
+  check("tlm stale split commit", split_edge, 66);
+}
+
+static void test_alert(void)
+{
+  start(8, 16);
+  write(CTRL, EN | ALERT_EN);
+  write(IRQ_EN, 1u << 14);
+  step(2);
+
+  // Alert high at edge a: stage one at a, stage two at a + 1, so the
+  // synchronized alert is high in cycle a + 2 and acts at edge a + 2
+  dpc_ref_step(1, 0, 0, 0, 0, 0, 1);
+  check("alert level at a", dpc_ref_level(5), 0);
+  dpc_ref_step(1, 0, 0, 0, 0, 0, 1);
+  check("alert level at a + 1", dpc_ref_level(5), 0);
+  check("alert cause at a + 1", (dpc_ref_cause() >> 14) & 1, 0);
+  dpc_ref_step(1, 0, 0, 0, 0, 0, 1);
+  check("alert level at a + 2", dpc_ref_level(5), 256);
+  check("alert cause at a + 2", (dpc_ref_cause() >> 14) & 1, 1);
+  check("alert irq at a + 2", dpc_ref_irq(), 0);
+  dpc_ref_step(1, 0, 0, 0, 0, 0, 1);
+  check("alert irq at a + 3", dpc_ref_irq(), 1);
+
+  // Clearing the cause while the alert stays high leaves it clear
+  dpc_ref_write(CAUSE, 1u << 14, 0xF, 0);
+  dpc_ref_step(1, 0, 0, 0, 0, 0, 1);
+  check("alert cause cleared", (dpc_ref_cause() >> 14) & 1, 0);
+  dpc_ref_step(1, 0, 0, 0, 0, 0, 1);
+  check("alert irq falls after the clear", dpc_ref_irq(), 0);
+}
+
+static void test_sensor_stale(void)
+{
+  start(8, 16);
+  write(STALE_CFG, (2u << 16) | 5);
+  write(SNS_EN, 0x1);
+  write(CLUSTER0, 0x1);
+  write(THRESH, (50u << 16) | (60u << 8) | 70u);
+  write(CTRL, EN | DROOP_EN);
+  step(2);
+
+  // A valid sample at edge v clears the counter at v + 1, and the counter
+  // reaches 5 after v + 6, so cycle v + 7 is the first stale one
+  dpc_ref_step(1, 0x1, 200, 0, 0, 0, 0);
+  step(6);
+  check("sensor stale cause at v + 6", dpc_ref_cause() & 1, 0);
+  check("sensor stale level at v + 6", dpc_ref_level(0), 0);
+  step(1);
+  check("sensor stale cause at v + 7", dpc_ref_cause() & 1, 1);
+  check("sensor stale level at v + 7", dpc_ref_level(0), 0);
+  step(1);
+  check("sensor stale level at v + 8", dpc_ref_level(0), 128);
+
+  // A valid sample ends it: the severity is that of the sample at once
+  dpc_ref_step(1, 0x1, 200, 0, 0, 0, 0);
+  check("sensor stale status", (read(STATUS) >> 8) & 1, 1);
+  check("sensor stale ended", (read(STATUS) >> 8) & 1, 0);
+}
+
+static void test_drain(void)
+{
+  start(8, 16);
+  write(HOLD, 0);
+  write(RELEASE, (1u << 16) | 16);
+  write(CTRL, EN);
+  write(CLUSTER0, 16u << 16);
+  step(3);
+  check("drain level before", dpc_ref_level(0), 16);
+
+  // EN falls at edge d, so the state is DRAIN after d + 1, the level falls
+  // at d + 2 and the state is OFF after d + 3
+  dpc_ref_write(CTRL, 0, 0xF, 0);
+  step(1);
+  check("drain state at d", dpc_ref_state(), DPC_STATE_ON);
+  step(1);
+  check("drain state at d + 1", dpc_ref_state(), DPC_STATE_DRAIN);
+  check("drain level at d + 1", dpc_ref_level(0), 16);
+  step(1);
+  check("drain level at d + 2", dpc_ref_level(0), 0);
+  check("drain state at d + 2", dpc_ref_state(), DPC_STATE_DRAIN);
+  step(1);
+  check("drain state at d + 3", dpc_ref_state(), DPC_STATE_OFF);
+}
+
+// =============================================================================
 // Register ranges
 // =============================================================================
 
@@ -564,6 +691,10 @@ int main(int argc, char **argv)
   test_pattern(16);
   test_pattern(4);
   test_droop();
+  test_tlm_stale();
+  test_alert();
+  test_sensor_stale();
+  test_drain();
   test_ranges();
   test_lag();
 
