@@ -590,6 +590,24 @@ static void test_drain(void)
   check("drain state at d + 2", dpc_ref_state(), DPC_STATE_DRAIN);
   step(1);
   check("drain state at d + 3", dpc_ref_state(), DPC_STATE_OFF);
+
+  // Same drain with a severity-3 sample at edge d + 1: its cluster severity
+  // is registered at d + 2, when the applied level reaches 0, so the block
+  // stays in DRAIN and the droop throttles at d + 3
+  write(THRESH, (100u << 16) | (120u << 8) | 140u);
+  write(SNS_EN, 0x1);
+  write(CLUSTER0, (16u << 16) | 0x1);
+  write(CTRL, EN | DROOP_EN);
+  step(3);
+  dpc_ref_write(CTRL, DROOP_EN, 0xF, 0);
+  step(1);
+  dpc_ref_step(1, 0x1, 90, 0, 0, 0, 0);
+  check("drain droop state at d + 1", dpc_ref_state(), DPC_STATE_DRAIN);
+  step(1);
+  check("drain droop level at d + 2", dpc_ref_level(0), 0);
+  step(1);
+  check("drain droop state at d + 3", dpc_ref_state(), DPC_STATE_DRAIN);
+  check("drain droop level at d + 3", dpc_ref_level(0), 256);
 }
 
 // =============================================================================
