@@ -124,11 +124,20 @@ module mrm_dpc_test_lib
   // ---------------------------------------------------------------------------
   // Common set-ups
   // ---------------------------------------------------------------------------
+  // Sensor of the region of a cluster, as the plant places them
+  function automatic int region_sensor(input int cluster);
+    return cluster * NS / NC;
+  endfunction
+
+  function automatic int region_cluster(input int sensor);
+    return sensor * NC / NS;
+  endfunction
+
   // Every sensor enabled, each cluster watching the sensor of its own region
   task automatic droop_setup(input int th1, input int th2, input int th3);
     wr(DA_SNS_EN, data_t'((1 << NS) - 1));
     wr(DA_THRESH, thresh_word(th1, th2, th3));
-    for (int c = 0; c < NC; c++) wr(a_cluster(c), cluster_word(1 << (c % NS), 0));
+    for (int c = 0; c < NC; c++) wr(a_cluster(c), cluster_word(1 << region_sensor(c), 0));
   endtask
 
   task automatic release_setup(input int hold, input int step, input int interval);

@@ -70,6 +70,7 @@ module mrm_dpc_tests_droop
     trials = 0;
     repeat (60) begin
       int sensor;
+      int cluster;
       int sev;
       int code;
       longint take_edge;
@@ -78,8 +79,9 @@ module mrm_dpc_tests_droop
       bit level_seen;
       bit block_seen;
 
-      sensor = random_below(NS);
-      sev    = random_range(1, 3);
+      sensor  = random_below(NS);
+      cluster = tb_dpc.u_lib.region_cluster(sensor);
+      sev     = random_range(1, 3);
       case (sev)
         1: code = random_range(121, 140);
         2: code = random_range(101, 120);
@@ -95,11 +97,11 @@ module mrm_dpc_tests_droop
       block_seen = 0;
       for (int wait_edge = 0; wait_edge < 1100 && !block_seen; wait_edge++) begin
         @(posedge i_clk);
-        if (!level_seen && tb_dpc.o_level[sensor] == level_t'(levels[sev-1])) begin
+        if (!level_seen && tb_dpc.o_level[cluster] == level_t'(levels[sev-1])) begin
           level_seen = 1;
           level_edge = tb_dpc.cycle - 1;
         end
-        if (level_seen && !tb_dpc.o_issue_en[sensor]) begin
+        if (level_seen && !tb_dpc.o_issue_en[cluster]) begin
           block_seen = 1;
           block_edge = tb_dpc.cycle - 1;
         end
@@ -137,9 +139,10 @@ module mrm_dpc_tests_droop
       trials++;
 
       // The other clusters of that sensor follow at the same edge
-      for (int c = sensor + NS; c < NC; c += NS)
-      check(tb_dpc.o_level[c] == tb_dpc.o_level[sensor], $sformatf(
-            "cluster %0d differs from cluster %0d on one sensor", c, sensor));
+      for (int c = 0; c < NC; c++)
+      if (tb_dpc.u_lib.region_sensor(c) == sensor)
+        check(tb_dpc.o_level[c] == tb_dpc.o_level[cluster], $sformatf(
+              "cluster %0d differs from cluster %0d on one sensor", c, cluster));
 
       tb_dpc.u_lib.wait_cycles(random_range(0, 20));
       tb_dpc.u_drv.sensor_set(sensor, 150, 1);
@@ -178,33 +181,36 @@ module mrm_dpc_tests_droop
     tb_dpc.u_drv.sensor_set(3, 150, 0);
     do @(posedge i_clk); while (tb_dpc.i_sns_valid[3]);
     drop_edge = tb_dpc.cycle;
-    tb_dpc.u_lib.wait_level(3, RST_LVL2, timeout + 20, reached);
+    tb_dpc.u_lib.wait_level(tb_dpc.u_lib.region_cluster(3), RST_LVL2, timeout + 20, reached);
     stale_edge = tb_dpc.cycle;
     check(reached, "stale sensor 3 gives SEV_LEVEL2");
     check(stale_edge - drop_edge >= timeout, $sformatf(
           "stale level after %0d silent cycles, timeout %0d", stale_edge - drop_edge, timeout));
     figure("stale", "silent_cycles_to_stale_level", $sformatf(
            "%0d for timeout %0d", stale_edge - drop_edge, timeout));
-    check(tb_dpc.o_level[3+NS] == level_t'(RST_LVL2), "second cluster of sensor 3");
-    check(tb_dpc.o_level[2] == 0, "cluster 2 untouched");
+    check(tb_dpc.o_level[tb_dpc.u_lib.region_cluster(3)+1] == level_t'(RST_LVL2),
+          "second cluster of sensor 3");
+    check(tb_dpc.o_level[0] == 0, "cluster 0 untouched");
     tb_dpc.u_lib.rd_check(DA_STATUS, data_t'((1 << (STATUS_SNS_STALE + 3)) | DPC_ON),
                           "STATUS with sensor 3 stale");
     tb_dpc.u_lib.rd_check(DA_CAUSE, 32'h8, "SNS_STALE3 cause");
 
     // A valid sample ends the stale severity
     tb_dpc.u_drv.sensor_set(3, 150, 1);
-    tb_dpc.u_lib.wait_level(3, 0, 20, reached);
+    tb_dpc.u_lib.wait_level(tb_dpc.u_lib.region_cluster(3), 0, 20, reached);
     check(reached, "sensor 3 back from stale");
 
     // A stale sensor keeps the severity of the stale setting, not its last sample
     tb_dpc.u_lib.wr(DA_STALE_CFG, data_t'((1 << STALE_SEV_LO) | timeout));
     tb_dpc.u_drv.sensor_set(5, 90, 1);
     tb_dpc.u_lib.wait_cycles(4);
-    check(tb_dpc.o_level[5] == level_t'(RST_LVL3), "sensor 5 at severity 3");
+    check(tb_dpc.o_level[tb_dpc.u_lib.region_cluster(5)] == level_t'(RST_LVL3),
+          "sensor 5 at severity 3");
     tb_dpc.u_drv.sensor_set(5, 90, 0);
     tb_dpc.u_lib.wait_cycles(timeout / 2);
-    check(tb_dpc.o_level[5] == level_t'(RST_LVL3), "sensor 5 holds its last severity");
-    tb_dpc.u_lib.wait_level(5, RST_LVL1, timeout + 20, reached);
+    check(tb_dpc.o_level[tb_dpc.u_lib.region_cluster(5)] == level_t'(RST_LVL3),
+          "sensor 5 holds its last severity");
+    tb_dpc.u_lib.wait_level(tb_dpc.u_lib.region_cluster(5), RST_LVL1, timeout + 20, reached);
     check(reached, "stale sensor 5 at STALE_CFG.SEV 1");
     tb_dpc.u_drv.sensor_set(5, 150, 1);
     tb_dpc.u_lib.wait_cycles(10);
@@ -213,20 +219,20 @@ module mrm_dpc_tests_droop
     tb_dpc.u_lib.wr(DA_STALE_CFG, data_t'(2 << STALE_SEV_LO));
     tb_dpc.u_drv.sensor_set(6, 150, 0);
     tb_dpc.u_lib.wait_cycles(1000);
-    check(tb_dpc.o_level[6] == 0, "no stale sensor with timeout 0");
+    check(tb_dpc.o_level[tb_dpc.u_lib.region_cluster(6)] == 0, "no stale sensor with timeout 0");
     tb_dpc.u_lib.wr(DA_STALE_CFG, data_t'((3 << STALE_SEV_LO) | 50));
     tb_dpc.u_lib.wr(DA_SNS_EN, 32'h0000_00BF);
     tb_dpc.u_lib.wait_cycles(200);
-    check(tb_dpc.o_level[6] == 0, "disabled sensor 6 never stale");
+    check(tb_dpc.o_level[tb_dpc.u_lib.region_cluster(6)] == 0, "disabled sensor 6 never stale");
     tb_dpc.u_lib.rd(DA_STATUS, status);
     check(status[STATUS_SNS_STALE+6] == 0, "STATUS.SNS_STALE6 clear while disabled");
     tb_dpc.u_lib.wr(DA_SNS_EN, 32'h0000_00FF);
-    tb_dpc.u_lib.wait_level(6, RST_LVL3, 80, reached);
+    tb_dpc.u_lib.wait_level(tb_dpc.u_lib.region_cluster(6), RST_LVL3, 80, reached);
     check(reached, "sensor 6 stale once enabled");
 
     // Droop path off: no stale severity reaches the clusters
     tb_dpc.u_lib.wr(DA_CTRL, 32'h1);
-    tb_dpc.u_lib.wait_level(6, 0, 100, reached);
+    tb_dpc.u_lib.wait_level(tb_dpc.u_lib.region_cluster(6), 0, 100, reached);
     check(reached, "stale severity gone with DROOP_EN clear");
     tb_dpc.u_drv.sensor_set(6, 150, 1);
   endtask
@@ -322,7 +328,8 @@ module mrm_dpc_tests_droop
     tb_dpc.u_drv.sensors_plant(1);
     tb_dpc.u_lib.wr(DA_SNS_EN, data_t'((1 << NS) - 1));
     for (int c = 0; c < NC; c++)
-      tb_dpc.u_lib.wr(tb_dpc.u_lib.a_cluster(c), tb_dpc.u_lib.cluster_word(1 << (c % NS), 0));
+      tb_dpc.u_lib.wr(tb_dpc.u_lib.a_cluster(c), tb_dpc.u_lib.cluster_word(
+                      1 << tb_dpc.u_lib.region_sensor(c), 0));
     if (droop_on)
       tb_dpc.u_lib.wr(DA_THRESH, tb_dpc.u_lib.thresh_word(
                       th1, th1 - BURST_STEP, th1 - 2 * BURST_STEP));

@@ -130,7 +130,8 @@ module mrm_dpc_tests_random
     tb_dpc.u_lib.wr(DA_CTRL, 32'h3F);
     tb_dpc.u_lib.wr(DA_THRESH, tb_dpc.u_lib.thresh_word(140, 130, 120));
     for (int c = 0; c < NC; c++)
-      tb_dpc.u_lib.wr(tb_dpc.u_lib.a_cluster(c), tb_dpc.u_lib.cluster_word(1 << (c % NS), 0));
+      tb_dpc.u_lib.wr(tb_dpc.u_lib.a_cluster(c), tb_dpc.u_lib.cluster_word(
+                      1 << tb_dpc.u_lib.region_sensor(c), 0));
     if (use_plant) begin
       for (int c = 0; c < NC; c++) dpc_plant_workload(c, real'(random_below(101)) / 100.0);
       dpc_plant_set("settle", 0.0);

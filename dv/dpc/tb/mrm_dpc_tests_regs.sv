@@ -420,8 +420,8 @@ module mrm_dpc_tests_regs
     tb_dpc.u_drv.sensor_set(0, 95, 1);
     tb_dpc.u_drv.tlm_periodic(100, 16'h1800, 16'h1000);
     tb_dpc.u_lib.wait_cycles(400);
-    check(tb_dpc.o_level[0] == 256 && tb_dpc.o_level[2] == 256, "throttled value_before the reset");
-    check(tb_dpc.o_irq == 1, "interrupt value_before the reset");
+    check(tb_dpc.o_level[0] == 256 && tb_dpc.o_level[2] == 256, "throttled before the reset");
+    check(tb_dpc.o_irq == 1, "interrupt before the reset");
   endtask
 
   task automatic reset_alone();

@@ -287,13 +287,13 @@ module mrm_dpc_tests_throttle
     check(reached, "every cluster at 256 from the safe demand");
     tb_dpc.u_lib.wr(DA_CTRL, 32'h2);
     tb_dpc.u_lib.wait_cycles(hold + interval * ((256 / step) / 2 + 1));
-    check(tb_dpc.o_level[3] < 256 && tb_dpc.o_level[3] > 0, $sformatf(
-          "capped level %0d falling in DRAIN", tb_dpc.o_level[3]));
+    check(tb_dpc.o_level[6] < 256 && tb_dpc.o_level[6] > 0, $sformatf(
+          "capped level %0d falling in DRAIN", tb_dpc.o_level[6]));
     tb_dpc.u_drv.sensor_set(3, 90, 1);
     tb_dpc.u_lib.wait_cycles(4);
-    check(tb_dpc.o_level[3] == 256 && tb_dpc.o_level[3+NS] == 256,
+    check(tb_dpc.o_level[6] == 256 && tb_dpc.o_level[7] == 256,
           "a droop during the drain throttles");
-    check(!tb_dpc.o_issue_en[3], "cluster 3 stopped by the droop in DRAIN");
+    check(!tb_dpc.o_issue_en[6], "cluster 6 stopped by the droop in DRAIN");
     tb_dpc.u_drv.sensor_set(3, 150, 1);
     drain_watch(step, interval, "capped");
     tb_dpc.u_lib.wait_cycles(4);
