@@ -321,6 +321,7 @@ module mrm_dpc_tests_droop
   task automatic burst(input bit droop_on, input int th1, output real vidle, output real vmin,
                        output real vloaded, output int min_cycle);
     real v;
+    real step_count;
     tb_dpc.u_lib.reset_dut(8);
     for (int c = 0; c < NC; c++) dpc_plant_workload(c, 0.0);
     dpc_plant_set("settle", 0.0);
@@ -338,17 +339,21 @@ module mrm_dpc_tests_droop
     tb_dpc.u_lib.wait_cycles(2000);
     vidle = dpc_plant_get("v_die");
 
-    // Every cluster from no work to full work at one edge
+    // Every cluster from no work to full work at one edge. The plant is read
+    // between edges and timed by its own step count, so that the order of the
+    // processes at an edge does not matter.
+    @(negedge i_clk);
     dpc_plant_set("v_die_min", 10.0);
     for (int c = 0; c < NC; c++) dpc_plant_workload(c, 1.0);
-    vmin      = 10.0;
-    min_cycle = 0;
-    for (int k = 1; k <= 200; k++) begin
-      @(posedge i_clk);
+    step_count = dpc_plant_get("cycle");
+    vmin       = 10.0;
+    min_cycle  = 0;
+    repeat (200) begin
+      @(negedge i_clk);
       v = dpc_plant_get("v_die");
       if (v < vmin) begin
         vmin      = v;
-        min_cycle = k;
+        min_cycle = int'(dpc_plant_get("cycle") - step_count);
       end
     end
     tb_dpc.u_lib.wait_cycles(BURST_CYCLES);
@@ -373,7 +378,7 @@ module mrm_dpc_tests_droop
     burst(0, 0, idle, without_droop, loaded, min_cycle);
     th1 = code_of(loaded) - BURST_MARGIN;
     burst(1, th1, idle, with_droop, loaded_with, min_cycle_with);
-    figure("first_droop", "minimum_cycles_after_step", $sformatf(
+    figure("first_droop", "minimum_plant_steps_after_step", $sformatf(
            "%0d without, %0d with", min_cycle, min_cycle_with));
     figure("first_droop", "idle_die_v", $sformatf("%.4f", idle));
     figure("first_droop", "loaded_die_v", $sformatf("%.4f", loaded));
