@@ -79,8 +79,10 @@ Stale sensors                       BS 4.2        ``dpc_stale``, ``dpc_causes``
 Telemetry capture and interval      BS 5.1        ``dpc_tlm_hold``, ``dpc_dp5``
 Holding register and overrun        BS 5.2        ``dpc_tlm_hold``
 Telemetry stale, safe demand        BS 5.3, 6.6   ``dpc_tlm_stale``
-Power, energy, averages             BS 6.2        ``dpc_pl1``, ``dpc_pl2``, ``dpc_dp3``
-PI limiters                         BS 6.3, 6.4   ``dpc_pl1``, ``dpc_pl2``, ``dpc_dp3``
+Power, energy, averages             BS 6.2        ``dpc_limiter``, ``dpc_dp5``, ``dpc_pl1``,
+                                                  ``dpc_pl2``, ``dpc_dp3``
+PI limiters                         BS 6.3, 6.4   ``dpc_limiter``, ``dpc_pl1``, ``dpc_pl2``,
+                                                  ``dpc_dp3``
 Current limiter                     BS 6.5        ``dpc_icc``
 Class split                         BS 6.6        ``dpc_dp4``, ``dpc_tlm_stale``, ``dpc_icc``
 Enable, drain and OFF               BS 7.1        ``dpc_drain``, ``dpc_floor``
@@ -93,7 +95,10 @@ Mode changes while running          all           ``dpc_random_1`` to ``dpc_rand
 ==================================  ============  ==========================================
 
 BS is the DPC Block Specification and IS the DPC Interface Specification.
-The random tests change modes, class maps, thresholds, exponents, enables,
+``dpc_limiter`` keeps its own averages, integrators and demands by the rules
+of the Block Specification, section 6, with random exponents, limits and
+gains, and compares them with the registers after every update. The random
+tests change modes, class maps, thresholds, exponents, enables,
 strobe spacing and alert while traffic runs. Odd seeds drive the sensors
 and telemetry from the plant with random workloads, and even seeds drive
 them directly.

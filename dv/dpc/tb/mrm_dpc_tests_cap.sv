@@ -30,7 +30,8 @@ module mrm_dpc_tests_cap
   localparam real POWER_LSB_W = 1.0 / 256.0;
 
   function automatic bit own_test(input string name);
-    return name inside {"tlm_hold", "tlm_stale", "icc", "pl1", "pl2", "dp3", "dp4", "dp5"};
+    return name inside {"tlm_hold", "tlm_stale", "icc", "limiter", "pl1", "pl2", "dp3", "dp4",
+                        "dp5"};
   endfunction
 
   task automatic run(input string name);
@@ -38,6 +39,7 @@ module mrm_dpc_tests_cap
       "tlm_hold":  tlm_hold();
       "tlm_stale": tlm_stale();
       "icc":       icc();
+      "limiter":   limiter();
       "pl1":       pl1();
       "pl2":       pl2();
       "dp3":       dp3();
@@ -275,6 +277,114 @@ module mrm_dpc_tests_cap
     wait_updates(updates, 300, reached);
     tb_dpc.u_lib.rd_check(DA_ICC_DEMAND, data_t'(step), "no fall with HYST above the limit");
     figure("icc", "limit_hyst_step", $sformatf("%0d %0d %0d", limit, hyst, step));
+  endtask
+
+  // ===========================================================================
+  // Averages and PI limiters, one strobe at a time
+  // ===========================================================================
+  // The bench keeps its own averages, integrators and demands by the rules of
+  // the specification and compares them after every update.
+  typedef struct {
+    longint avg;
+    longint integ;
+    int     demand;
+  } limiter_state_t;
+
+  function automatic void limiter_step(ref limiter_state_t st, input int power, input int k,
+                                       input int limit, input int kp, input int ki, input int dmax);
+    longint error;
+    longint q0;
+    longint q1;
+    longint prop;
+    longint pre;
+    longint demand;
+    st.avg = st.avg + ((longint'(power) <<< AVG_F) - st.avg >>> k);
+    error  = (st.avg >>> AVG_F) - limit;
+    if (error < -(1 <<< 17)) error = -(1 <<< 17);
+    if (error > (1 <<< 17) - 1) error = (1 <<< 17) - 1;
+    q0   = (st.integ < (longint'(dmax) <<< PI_F)) ? st.integ : (longint'(dmax) <<< PI_F);
+    prop = (longint'(kp) * error) >>> KP_SHIFT;
+    pre  = (q0 >>> PI_F) + prop;
+    if ((pre >= dmax && error > 0) || (pre <= 0 && error < 0)) begin
+      q1 = q0;
+    end else begin
+      q1 = q0 + longint'(ki) * error;
+      if (q1 < 0) q1 = 0;
+      if (q1 > (longint'(dmax) <<< PI_F)) q1 = longint'(dmax) <<< PI_F;
+    end
+    demand = (q1 >>> PI_F) + prop;
+    if (demand < 0) demand = 0;
+    if (demand > dmax) demand = dmax;
+    st.integ  = q1;
+    st.demand = int'(demand);
+  endfunction
+
+  task automatic limiter();
+    limiter_state_t short_state;
+    limiter_state_t long_state;
+    int k_short;
+    int k_long;
+    int limit1;
+    int limit2;
+    int kp1;
+    int ki1;
+    int kp2;
+    int ki2;
+    int updates;
+    int unsaturated;
+    bit reached;
+
+    k_short = random_range(0, 6);
+    k_long  = random_range(0, 10);
+    limit1  = random_range(8000, 20000);
+    limit2  = random_range(8000, 20000);
+    kp1     = random_below(1 << random_range(4, 16));
+    ki1     = random_below(1 << random_range(4, 16));
+    kp2     = random_below(1 << random_range(4, 16));
+    ki2     = random_below(1 << random_range(4, 16));
+    tb_dpc.u_lib.wr(DA_AVG_K, data_t'((k_long << AVG_K_LONG_LO) | k_short));
+    tb_dpc.u_lib.wr(DA_PL1_LIMIT, data_t'(limit1));
+    tb_dpc.u_lib.wr(DA_PL1_KP, data_t'(kp1));
+    tb_dpc.u_lib.wr(DA_PL1_KI, data_t'(ki1));
+    tb_dpc.u_lib.wr(DA_PL2_LIMIT, data_t'(limit2));
+    tb_dpc.u_lib.wr(DA_PL2_KP, data_t'(kp2));
+    tb_dpc.u_lib.wr(DA_PL2_KI, data_t'(ki2));
+    tb_dpc.u_lib.wr(DA_CTRL, 32'hD);
+    short_state = '{0, 0, 0};
+    long_state  = '{0, 0, 0};
+    updates     = 0;
+    unsaturated = 0;
+
+    repeat (80) begin
+      int volt;
+      int curr;
+      int power;
+      volt  = random_range(16'h1400, 16'h1C00);
+      curr  = random_range(0, 16'h4000);
+      power = power_of(volt, curr);
+      tb_dpc.u_drv.tlm_once(volt, curr);
+      updates++;
+      wait_updates(updates, 300, reached);
+      limiter_step(short_state, power, k_short, limit2, kp2, ki2, DEMAND_MAX);
+      limiter_step(long_state, power, k_long, limit1, kp1, ki1, DEMAND_MAX);
+      if (short_state.demand > 0 && short_state.demand < DEMAND_MAX) unsaturated++;
+      if (long_state.demand > 0 && long_state.demand < DEMAND_MAX) unsaturated++;
+      tb_dpc.u_lib.rd_check(DA_POWER, data_t'(power), "POWER");
+      tb_dpc.u_lib.rd_check(DA_AVG_SHORT, data_t'(short_state.avg >>> AVG_F), "AVG_SHORT");
+      tb_dpc.u_lib.rd_check(DA_AVG_LONG, data_t'(long_state.avg >>> AVG_F), "AVG_LONG");
+      tb_dpc.u_lib.rd_check(DA_PL2_DEMAND, data_t'(short_state.demand), "PL2_DEMAND");
+      tb_dpc.u_lib.rd_check(DA_PL1_DEMAND, data_t'(long_state.demand), "PL1_DEMAND");
+      tb_dpc.u_lib.rd_check(DA_CAP_DEMAND,
+                            data_t'((short_state.demand > long_state.demand) ?
+                                                   short_state.demand : long_state.demand),
+                            "CAP_DEMAND");
+    end
+    figure("limiter", "k_short_k_long", $sformatf("%0d %0d", k_short, k_long));
+    figure("limiter", "pl1_limit_kp_ki", $sformatf("%0d %0d %0d", limit1, kp1, ki1));
+    figure("limiter", "pl2_limit_kp_ki", $sformatf("%0d %0d %0d", limit2, kp2, ki2));
+    figure("limiter", "updates", $sformatf("%0d", updates));
+    figure("limiter", "demands_between_0_and_dmax", $sformatf("%0d of %0d", unsaturated, 2 * updates
+           ));
   endtask
 
   // ===========================================================================
