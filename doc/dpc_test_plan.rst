@@ -115,6 +115,9 @@ Levels and enables equal the C model            ``mrm_dpc_model_checker``
 Read data and responses equal the C model       ``mrm_dpc_model_checker``
 Level at most 256                               ``a_level_range``
 Level 256 never enables, level 0 always does    ``a_level_256_blocks``, ``a_level_0_enables``
+Every enable equals the bit-reversed pattern     ``a_pattern``
+of a counter at 0 before edge r + 2, with the
+level loaded at the same edge
 A fall of at most RELEASE.STEP                  ``a_release_step``
 First fall no sooner than HOLD plus one         ``a_release_rate``
 interval after a rise, then one interval apart

@@ -186,6 +186,37 @@ module mrm_dpc_port_checker
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Issue-enable pattern
+  // ---------------------------------------------------------------------------
+  // The pattern counter is 0 before edge r + 2 when the reset input is first
+  // sampled high at edge r, and the enable loaded at an edge compares it with
+  // the level loaded at the same edge.
+  longint edge_index = 0;
+  longint release_index = -1;
+  bit     rst_prev = 0;
+  bit     pattern_ok = 1;
+  int     pattern_cluster;
+
+  always @(posedge i_clk) begin
+    pattern_t count;
+    pattern_ok      = 1;
+    pattern_cluster = -1;
+    if (i_rst_n && !rst_prev) release_index = edge_index;
+    if (!i_rst_n) release_index = -1;
+    if (release_index >= 0 && edge_index >= release_index + 3) begin
+      count = pattern_t'(edge_index - release_index - 3);
+      for (int c = 0; c < NC; c++) begin
+        if (o_issue_en[c] !== ((9'(bitrev8(count)) + 9'(c * (256 / NC))) % 256 >= o_level[c])) begin
+          pattern_ok      = 0;
+          pattern_cluster = c;
+        end
+      end
+    end
+    rst_prev = i_rst_n;
+    edge_index++;
+  end
+
   // Clusters enabled in a cycle in which every level is the same
   int   enabled_now;
   bit   levels_equal;
@@ -235,6 +266,12 @@ module mrm_dpc_port_checker
             "cluster %0d: %0d enabled cycles of 256 at level %0d", c, enabled_count[c], o_level[c]
             ));
   end
+
+  a_pattern :
+  assert property (@(posedge i_clk) pattern_ok)
+  else
+    check(0, $sformatf("cluster %0d enable differs from the bit-reversed pattern", pattern_cluster
+          ));
 
   a_equal_level_spread :
   assert property (@(posedge i_clk) running |-> spread_ok)
