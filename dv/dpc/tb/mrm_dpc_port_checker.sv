@@ -53,7 +53,9 @@ module mrm_dpc_port_checker
   // ---------------------------------------------------------------------------
   // A write is applied when its response rises, which is two edges after it
   // took effect, so the next fall of every cluster after a change is not
-  // timed.
+  // timed. The settings are tracked ahead of the level checks in the same
+  // process, so that a fall and the response that explains it are seen in a
+  // fixed order.
   addr_t             aw_queue          [$];
   data_t             w_data_queue      [$];
   logic        [3:0] w_strb_queue      [$];
@@ -67,7 +69,7 @@ module mrm_dpc_port_checker
   int unsigned       step_prev;
   int unsigned       release_epoch = 0;
 
-  always @(posedge i_clk) begin
+  function automatic void track_settings();
     addr_t addr;
     data_t data;
     data_t mask;
@@ -109,7 +111,7 @@ module mrm_dpc_port_checker
     hold_cfg     = hold_word[HOLD_W-1:0];
     step_cfg     = release_word[RELEASE_STEP_LO+:LEVEL_W];
     interval_cfg = release_word[RELEASE_INT_LO+:INTERVAL_CNT_W];
-  end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Per-cluster level history
@@ -134,6 +136,7 @@ module mrm_dpc_port_checker
 
   always @(posedge i_clk) begin
     bit changed;
+    track_settings();
     changed    = release_epoch != epoch_seen;
     epoch_seen = release_epoch;
     for (int c = 0; c < NC; c++) begin
