@@ -51,6 +51,12 @@ A test passes when it reports no failed check and at least one passed check.
 Each test prints its measured figures on lines of the form
 ``FIGURE test name value``.
 
+The testbench also runs in Verilator 5.052, which measures line and branch
+coverage. It must be built there without inlining its functions and tasks
+(``-fno-inline-funcs``, with ``-Wno-IMPURE``), as the regulator bench is.
+With inlining, one generated C++ file of the bench had not compiled after 9
+minutes, and without it the whole bench builds in about 3 minutes.
+
 2 Features
 ==========
 
