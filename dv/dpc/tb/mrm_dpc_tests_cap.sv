@@ -202,6 +202,13 @@ module mrm_dpc_tests_cap
     tb_dpc.u_drv.tlm_periodic(0, 0, 0);
     tb_dpc.u_lib.wait_cycles(3 * timeout);
     tb_dpc.u_lib.rd_check(DA_STATUS, data_t'(DPC_ON), "no stale with timeout 0");
+
+    // The interval saturates after 65,535 cycles without a strobe
+    tb_dpc.u_lib.wait_cycles(70000);
+    tb_dpc.u_drv.tlm_once(16'h1800, 16'h0800);
+    tb_dpc.u_lib.wait_cycles(60);
+    tb_dpc.u_lib.rd_check(DA_INTERVAL, 32'hFFFF, "INTERVAL saturated");
+    tb_dpc.u_lib.rd_check(DA_STATUS, data_t'(DPC_ON), "no stale with timeout 0 at saturation");
     tb_dpc.u_lib.results_stop();
     figure("tlm_stale", "timeout_and_safe_demand", $sformatf("%0d %0d", timeout, safe));
   endtask
@@ -337,7 +344,7 @@ module mrm_dpc_tests_cap
     k_short = random_range(0, 6);
     k_long  = random_range(0, 10);
     limit1  = random_range(8000, 20000);
-    limit2  = random_range(8000, 20000);
+    limit2  = (random_below(2) == 0) ? random_range(8000, 20000) : random_range(140000, 400000);
     kp1     = random_below(1 << random_range(4, 16));
     ki1     = random_below(1 << random_range(4, 16));
     kp2     = random_below(1 << random_range(4, 16));
@@ -359,8 +366,14 @@ module mrm_dpc_tests_cap
       int volt;
       int curr;
       int power;
-      volt  = random_range(16'h1400, 16'h1C00);
-      curr  = random_range(0, 16'h4000);
+      // One strobe in eight at full scale drives the error past its upper clamp
+      if (random_below(8) == 0) begin
+        volt = 16'hFFFF;
+        curr = random_range(16'hC000, 16'hFFFF);
+      end else begin
+        volt = random_range(16'h1400, 16'h1C00);
+        curr = random_range(0, 16'h4000);
+      end
       power = power_of(volt, curr);
       tb_dpc.u_drv.tlm_once(volt, curr);
       updates++;
@@ -785,10 +798,10 @@ module mrm_dpc_tests_cap
     tb_dpc.u_lib.wr(tb_dpc.u_lib.a_cluster(9), tb_dpc.u_lib.cluster_word(0, 256));
     tb_dpc.u_lib.wr(DA_CTRL, 32'h1);
     tb_dpc.u_lib.rd64(tb_dpc.u_lib.a_blocked_lo(9), base);
-    tb_dpc.u_lib.wait_cycles(5000);
+    tb_dpc.u_lib.wait_cycles(70000);
     tb_dpc.u_lib.rd64(tb_dpc.u_lib.a_blocked_lo(9), value);
-    check(value - base >= 5000 && value - base <= 5100, $sformatf(
-          "blocked count of cluster 9 grew by %0d in about 5,000 cycles", value - base));
+    check(value - base >= 70000 && value - base <= 70100, $sformatf(
+          "blocked count of cluster 9 grew by %0d in about 70,000 cycles", value - base));
   endtask
 
 endmodule

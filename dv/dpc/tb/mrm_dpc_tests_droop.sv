@@ -220,6 +220,19 @@ module mrm_dpc_tests_droop
     tb_dpc.u_drv.sensor_set(6, 150, 0);
     tb_dpc.u_lib.wait_cycles(1000);
     check(tb_dpc.o_level[tb_dpc.u_lib.region_cluster(6)] == 0, "no stale sensor with timeout 0");
+
+    // The largest timeout, reached by a counter that then saturates
+    tb_dpc.u_lib.wr(DA_STALE_CFG, data_t'((2 << STALE_SEV_LO) | 16'hFFFF));
+    tb_dpc.u_lib.wait_cycles(60000);
+    check(tb_dpc.o_level[tb_dpc.u_lib.region_cluster(6)] == 0, "sensor 6 not stale before 65,535");
+    tb_dpc.u_lib.wait_level(tb_dpc.u_lib.region_cluster(6), RST_LVL2, 10000, reached);
+    check(reached, "sensor 6 stale at the timeout of 65,535");
+    tb_dpc.u_lib.wait_cycles(10000);
+    check(tb_dpc.o_level[tb_dpc.u_lib.region_cluster(6)] == level_t'(RST_LVL2),
+          "sensor 6 still stale with its counter saturated");
+    tb_dpc.u_lib.wr(DA_STALE_CFG, data_t'(2 << STALE_SEV_LO));
+    tb_dpc.u_lib.wait_level(tb_dpc.u_lib.region_cluster(6), 0, 100, reached);
+    check(reached, "stale flag gone with timeout 0");
     tb_dpc.u_lib.wr(DA_STALE_CFG, data_t'((3 << STALE_SEV_LO) | 50));
     tb_dpc.u_lib.wr(DA_SNS_EN, 32'h0000_00BF);
     tb_dpc.u_lib.wait_cycles(200);
