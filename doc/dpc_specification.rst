@@ -393,8 +393,10 @@ ALERT             14     The synchronized alert rises
 ================  =====  ======================================================
 
 A write whose value is out of a field's range is refused with SLVERR and
-changes no field of that register. The ranges are given in the Marmolada-DPC
-Interface Specification. A THRESH write is refused unless TH1 >= TH2 >= TH3.
+changes no field of that register. The ranges are given in the DPC Interface
+Specification, section 3. A THRESH write is refused unless TH1 >= TH2 >= TH3.
+The registers of a sensor at or above NS or a cluster at or above NC are not
+in the map and answer DECERR.
 
 9 Recommended Settings
 ======================
