@@ -76,10 +76,7 @@ module mrm_dpc_regfile
   // Configuration and causes below 0x100, telemetry up to 0x1FC, blocked
   // counters from 0x200 and nothing from 0x300
   function automatic section_e section_of(addr_t addr);
-    if (addr >= 12'h300) begin
-      return SECTION_NONE;
-    end
-    return section_e'(2'(addr >> 8));
+    return (addr >= 12'h300) ? SECTION_NONE : section_e'(2'(addr >> 8));
   endfunction
 
   function automatic index_t index_of(addr_t addr);
@@ -492,8 +489,6 @@ module mrm_dpc_regfile
                 wr_resp = RESP_SLVERR;
               end
             end
-
-            default: wr_resp = RESP_DECERR;
           endcase
         end
       end
