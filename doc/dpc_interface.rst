@@ -11,8 +11,8 @@ DPC Interface Specification
 =======
 
 The top-level module ``mrm_dpc_top`` has one clock and one reset. The alert
-input is asynchronous and passes through a two-flop synchronizer. Every other
-input is synchronous to ``i_clk``. The parameters NS (sensors, 1 to 8) and NC
+input is asynchronous and passes through a two-flop synchronizer. The other
+inputs are synchronous to ``i_clk``. The parameters NS (sensors, 1 to 8) and NC
 (clusters, 2 to 16, a power of two) set the port widths. The ports are listed
 below with the release values NS = 8 and NC = 16.
 
@@ -86,8 +86,8 @@ CLUSTER).
 3 Register Map
 ==============
 
-Every register is 32 bits wide at a word-aligned byte address. Levels count
-blocked cycles of every 256. The access types are RW (read and write), RO
+Each register is 32 bits wide at a word-aligned byte address. Levels count
+blocked cycles out of 256. The access types are RW (read and write), RO
 (read only), W1C (write one to clear), RC (read only, a read clears) and WC
 (read only, a write of any value clears).
 
@@ -161,7 +161,7 @@ Offset    Name               Access  Reset       Fields
 
 The events that latch each cause are given in the DPC Block Specification,
 section 8. A cause stays set until a write with a one in its bit clears it,
-at the edge at which the write takes effect. At every edge ``o_irq`` is
+at the edge at which the write takes effect. At each edge ``o_irq`` is
 loaded with the OR of the causes whose IRQ_EN bit is set, as held in the
 cycle before that edge. A cause latched at edge k therefore raises ``o_irq``
 at edge k + 1, and a clear or an IRQ_EN write that takes effect at edge k
@@ -214,8 +214,8 @@ act at the edge at which the access takes effect, as below.
 * A read of ENERGY_LO returns the low word and copies the high word, from the
   same cycle, into the energy snapshot. A read of ENERGY_HI returns the
   snapshot and leaves it unchanged.
-* Each cluster has its own snapshot, which a read of BLOCKED_LO[c] loads and
-  BLOCKED_HI[c] returns in the same way.
+* Each cluster has a separate snapshot, which a read of BLOCKED_LO[c] loads
+  and BLOCKED_HI[c] returns in the same way.
 * A write of any value to PEAK_CURR, with any byte strobes, clears it to 0
   and gets OKAY.
 * A write to CAUSE clears the causes whose bits are one in the bytes whose
@@ -265,14 +265,14 @@ Reset alone fails open at once. A chip whose DPC is held in reset runs as if
 it had none. The ports behave as below while ``i_rst_n`` is low and until the
 internal reset is released.
 
-* Every ``o_issue_en`` is high, every ``o_level`` is 0 and ``o_irq`` is low
-  from the first edge at which ``i_rst_n`` is low.
-* Every AXI ready and valid is low in every cycle in which ``i_rst_n`` is low,
-  so no transfer is accepted. A pending read or write response is lost, and
-  the master must not expect it.
+* The issue enables (``o_issue_en``) are high, the levels (``o_level``) are 0
+  and ``o_irq`` is low from the first edge at which ``i_rst_n`` is low.
+* The AXI ready and valid outputs are low from the cycle in which ``i_rst_n``
+  falls, so no transfer is accepted. A pending read or write response is
+  lost, and the master must not expect it.
 * Sensor samples, telemetry strobes and the alert are ignored.
 
-After reset the registers hold the values of section 3, every cause is clear,
+After reset the registers hold the values of section 3, the causes are clear,
 the throttle is in OFF and the cycle count since the last strobe is 0. An AXI
 request, sensor sample or telemetry strobe present in cycle r + 2 is taken at
 edge r + 2. A write accepted then takes effect as usual, and a read returns

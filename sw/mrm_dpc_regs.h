@@ -20,7 +20,6 @@
 #define MRM_DPC_RELEASE_INTERVAL_MIN    1u
 #define MRM_DPC_RELEASE_INTERVAL_MAX    65535u
 #define MRM_DPC_MIN_CODE_NONE           511u
-#define MRM_DPC_SEQ_LEN                 32u
 
 // AXI responses
 #define MRM_DPC_RESP_OKAY               0u
