@@ -84,47 +84,28 @@ module mrm_dpc_regfile
   endfunction
 
   // Words that answer, which depend on NS and NC
-  function automatic word_map_t cfg_words();
-    word_map_t map = '0;
-    for (int i = 0; i <= int'(index_of(DA_ICC_STEP)); i++) begin
-      map[i] = 1'b1;
-    end
-    for (int s = 0; s < NS; s++) begin
-      map[int'(index_of(DA_OFFSET_BASE))+s] = 1'b1;
-    end
-    for (int c = 0; c < NC; c++) begin
-      map[int'(index_of(DA_CLUSTER_BASE))+c] = 1'b1;
-    end
-    return map;
-  endfunction
+  localparam word_map_t ONE = word_map_t'(1);
+  localparam word_map_t SNS_WORDS = (ONE << NS) - ONE;
+  localparam word_map_t CL_WORDS = (ONE << NC) - ONE;
+  localparam int OFFSET_WORD = int'(index_of(DA_OFFSET_BASE));
+  localparam int CLUSTER_WORD = int'(index_of(DA_CLUSTER_BASE));
+  localparam int SNS_STAT_WORD = int'(index_of(DA_SNS_STAT_BASE));
+  localparam int LEVEL_WORD = int'(index_of(DA_LEVEL_BASE));
 
-  function automatic word_map_t tele_words();
-    word_map_t map = '0;
-    for (int i = int'(index_of(DA_UPDATES)); i <= int'(index_of(DA_INTERVAL)); i++) begin
-      map[i] = 1'b1;
-    end
-    map[index_of(DA_ENERGY_LO)] = 1'b1;
-    map[index_of(DA_ENERGY_HI)] = 1'b1;
-    for (int s = 0; s < NS; s++) begin
-      map[int'(index_of(DA_SNS_STAT_BASE))+s] = 1'b1;
-    end
-    for (int c = 0; c < NC; c++) begin
-      map[int'(index_of(DA_LEVEL_BASE))+c] = 1'b1;
-    end
-    return map;
-  endfunction
+  localparam int ICC_STEP_WORD = int'(index_of(DA_ICC_STEP));
+  localparam int INTERVAL_WORD = int'(index_of(DA_INTERVAL));
+  localparam int ENERGY_LO_WORD = int'(index_of(DA_ENERGY_LO));
+  localparam int ENERGY_HI_WORD = int'(index_of(DA_ENERGY_HI));
 
-  function automatic word_map_t blocked_words();
-    word_map_t map = '0;
-    for (int i = 0; i < 2 * NC; i++) begin
-      map[i] = 1'b1;
-    end
-    return map;
-  endfunction
+  localparam word_map_t CFG_FIXED = (ONE << (ICC_STEP_WORD + 1)) - ONE;
+  localparam word_map_t TELE_FIXED = ((ONE << (INTERVAL_WORD + 1)) - ONE)
+                                   | (ONE << ENERGY_LO_WORD) | (ONE << ENERGY_HI_WORD);
 
-  localparam word_map_t CFG_MAP = cfg_words();
-  localparam word_map_t TELE_MAP = tele_words();
-  localparam word_map_t BLOCKED_MAP = blocked_words();
+  localparam word_map_t CFG_MAP = CFG_FIXED | (SNS_WORDS << OFFSET_WORD)
+                                | (CL_WORDS << CLUSTER_WORD);
+  localparam word_map_t TELE_MAP = TELE_FIXED | (SNS_WORDS << SNS_STAT_WORD)
+                                 | (CL_WORDS << LEVEL_WORD);
+  localparam word_map_t BLOCKED_MAP = (ONE << (2 * NC)) - ONE;
 
   // Sensor and cluster bits that exist
   localparam logic [NS_MAX-1:0] SNS_VALID = NS_MAX'((1 << NS) - 1);
@@ -297,13 +278,11 @@ module mrm_dpc_regfile
     cfg_word[index_of(DA_ICC_STEP)]                       = DATA_W'(cap_cfg_r.icc_step);
 
     for (int s = 0; s < NS; s++) begin
-      cfg_word[int'(index_of(DA_OFFSET_BASE))+s] = DATA_W'(signed'(droop_cfg_r.offset[s]));
+      cfg_word[OFFSET_WORD+s] = DATA_W'(signed'(droop_cfg_r.offset[s]));
     end
     for (int c = 0; c < NC; c++) begin
-      cfg_word[int'(index_of(DA_CLUSTER_BASE))+c][CLUSTER_MASK_LO+:NS_MAX] =
-          droop_cfg_r.sns_mask[c];
-      cfg_word[int'(index_of(DA_CLUSTER_BASE))+c][CLUSTER_FLOOR_LO+:LEVEL_W] =
-          thr_cfg_r.floor_level[c];
+      cfg_word[CLUSTER_WORD+c][CLUSTER_MASK_LO+:NS_MAX]   = droop_cfg_r.sns_mask[c];
+      cfg_word[CLUSTER_WORD+c][CLUSTER_FLOOR_LO+:LEVEL_W] = thr_cfg_r.floor_level[c];
     end
   end
 
@@ -326,12 +305,11 @@ module mrm_dpc_regfile
     tele_word[index_of(DA_ENERGY_LO)]                       = i_energy[HALF_W-1:0];
     tele_word[index_of(DA_ENERGY_HI)]                       = energy_snap_r;
     for (int s = 0; s < NS; s++) begin
-      tele_word[int'(index_of(DA_SNS_STAT_BASE))+s][SNS_STAT_MIN_LO+:16] =
-          16'(signed'(i_min_code[s]));
-      tele_word[int'(index_of(DA_SNS_STAT_BASE))+s][SNS_STAT_EVT_LO+:EVENT_W] = i_sns_events[s];
+      tele_word[SNS_STAT_WORD+s][SNS_STAT_MIN_LO+:16] = 16'(signed'(i_min_code[s]));
+      tele_word[SNS_STAT_WORD+s][SNS_STAT_EVT_LO+:EVENT_W] = i_sns_events[s];
     end
     for (int c = 0; c < NC; c++) begin
-      tele_word[int'(index_of(DA_LEVEL_BASE))+c] = DATA_W'(i_level[c]);
+      tele_word[LEVEL_WORD+c] = DATA_W'(i_level[c]);
     end
   end
 
