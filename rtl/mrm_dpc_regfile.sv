@@ -61,6 +61,7 @@ module mrm_dpc_regfile
   localparam int INDEX_W = 6;
   localparam int WORDS = 1 << INDEX_W;
   localparam int HALF_W = DATA_W;
+  localparam int SNS_MIN_W = SNS_STAT_EVT_LO - SNS_STAT_MIN_LO;
   localparam addr_t WORD_MASK = ~addr_t'(3);
 
   typedef logic [INDEX_W-1:0] index_t;
@@ -305,8 +306,8 @@ module mrm_dpc_regfile
     tele_word[index_of(DA_ENERGY_LO)]                       = i_energy[HALF_W-1:0];
     tele_word[index_of(DA_ENERGY_HI)]                       = energy_snap_r;
     for (int s = 0; s < NS; s++) begin
-      tele_word[SNS_STAT_WORD+s][SNS_STAT_MIN_LO+:16] = 16'(signed'(i_min_code[s]));
-      tele_word[SNS_STAT_WORD+s][SNS_STAT_EVT_LO+:EVENT_W] = i_sns_events[s];
+      tele_word[SNS_STAT_WORD+s][SNS_STAT_MIN_LO+:SNS_MIN_W] = SNS_MIN_W'(signed'(i_min_code[s]));
+      tele_word[SNS_STAT_WORD+s][SNS_STAT_EVT_LO+:EVENT_W]   = i_sns_events[s];
     end
     for (int c = 0; c < NC; c++) begin
       tele_word[LEVEL_WORD+c] = DATA_W'(i_level[c]);
