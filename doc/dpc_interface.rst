@@ -170,8 +170,8 @@ changes ``o_irq`` at edge k + 1.
 3.3 Telemetry and counters
 --------------------------
 
-The read-only telemetry registers are listed below. They reset to zero, but
-for the MIN field of SNS_STAT, which resets to 511.
+The read-only telemetry registers are listed below. They read zero after
+reset, except for the MIN field of SNS_STAT, which reads 511.
 
 ========  =================  ======  ================================================
 Offset    Name               Access  Fields
