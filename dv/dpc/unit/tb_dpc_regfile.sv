@@ -680,7 +680,7 @@ module tb_dpc_regfile
     check(set_and_clear_seen > 0, "no cause set in the cycle of its clear");
 
     $display("NS %0d, NC %0d", NS, NC);
-    $display("dpc_regfile: %0d passed, %0d failed", passed, failed);
+    $display("dpc_unit_regfile: %0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1, "DPC register-file bench failed");
     $finish;
   end
