@@ -28,4 +28,173 @@ module mrm_dpc_tlm
     output curr_t            o_peak_curr
 );
 
+  localparam interval_t INTERVAL_MAX = '1;
+  localparam logic [15:0] OVERRUNS_MAX = '1;
+
+  // ---------------------------------------------------------------------------
+  // Cycles since the previous strobe
+  // ---------------------------------------------------------------------------
+  interval_t since_r;
+  interval_t since_inc;
+
+  assign since_inc = (since_r == INTERVAL_MAX) ? INTERVAL_MAX : since_r + INTERVAL_W'(1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_r <= '0;
+    end else if (i_tlm_valid) begin
+      since_r <= '0;
+    end else begin
+      since_r <= since_inc;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Port registers
+  // ---------------------------------------------------------------------------
+  logic      strobe_r;
+  volt_t     volt_r;
+  curr_t     curr_r;
+  interval_t interval_r;
+  curr_t     peak_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      strobe_r   <= 1'b0;
+      volt_r     <= '0;
+      curr_r     <= '0;
+      interval_r <= '0;
+    end else begin
+      strobe_r <= i_tlm_valid;
+      if (i_tlm_valid) begin
+        volt_r     <= i_tlm_volt;
+        curr_r     <= i_tlm_curr;
+        interval_r <= since_inc;
+      end
+    end
+  end
+
+  // A strobe in the cycle of a clear is taken after the clear
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      peak_r <= '0;
+    end else if (i_tlm_valid && (i_peak_clr || (i_tlm_curr > peak_r))) begin
+      peak_r <= i_tlm_curr;
+    end else if (i_peak_clr) begin
+      peak_r <= '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Launch and holding register
+  // ---------------------------------------------------------------------------
+  logic             held_r;
+  volt_t            held_volt_r;
+  curr_t            held_curr_r;
+  interval_t        held_interval_r;
+  logic             to_hold;
+  logic             overrun;
+  logic             overrun_set_r;
+  logic      [15:0] overruns_r;
+
+  assign o_launch_tlm = !i_seq_busy && (held_r || strobe_r);
+  assign o_launch = !i_seq_busy && (held_r || strobe_r || o_stale);
+
+  // A strobe that goes in as the held one is launched leaves nothing behind
+  assign to_hold = strobe_r && (i_seq_busy || held_r);
+  assign overrun = strobe_r && i_seq_busy && held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= 1'b0;
+    end else if (to_hold) begin
+      held_r <= 1'b1;
+    end else if (o_launch_tlm) begin
+      held_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (to_hold) begin
+      held_volt_r     <= volt_r;
+      held_curr_r     <= curr_r;
+      held_interval_r <= interval_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      overrun_set_r <= 1'b0;
+      overruns_r    <= '0;
+    end else begin
+      overrun_set_r <= overrun;
+      if (overrun && (overruns_r != OVERRUNS_MAX)) begin
+        overruns_r <= overruns_r + 16'd1;
+      end
+    end
+  end
+
+  assign o_volt     = held_r ? held_volt_r : volt_r;
+  assign o_curr     = held_r ? held_curr_r : curr_r;
+  assign o_interval = held_r ? held_interval_r : interval_r;
+
+  // ---------------------------------------------------------------------------
+  // Telemetry stale
+  // ---------------------------------------------------------------------------
+  logic stale_r;
+  logic stale_set_r;
+  logic stale_nxt;
+
+  assign stale_nxt = !i_tlm_valid && (i_timeout != '0) && (since_inc >= i_timeout);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_r     <= 1'b0;
+      stale_set_r <= 1'b0;
+    end else begin
+      stale_r     <= stale_nxt;
+      stale_set_r <= stale_nxt && !stale_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign o_stale         = stale_r;
+  assign o_stale_set     = stale_set_r;
+  assign o_overrun_set   = overrun_set_r;
+  assign o_overruns      = overruns_r;
+  assign o_last_volt     = volt_r;
+  assign o_last_curr     = curr_r;
+  assign o_last_interval = interval_r;
+  assign o_peak_curr     = peak_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic [15:0] overruns_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    overruns_prev_r <= overruns_r;
+  end
+
+  a_launch_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_launch |-> !i_seq_busy);
+  a_launch_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_launch_tlm |-> o_launch);
+  a_strobe_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) strobe_r && !o_launch_tlm |=> held_r);
+  a_held_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held_r && !i_seq_busy |-> o_launch_tlm && (o_volt == held_volt_r));
+  a_overrun_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      overrun && (overruns_r != OVERRUNS_MAX) |=> (overruns_r == overruns_prev_r + 16'd1));
+  a_stale_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tlm_valid |=> !stale_r);
+  a_stale_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stale_set == $rose(stale_r));
+`endif
+
 endmodule
