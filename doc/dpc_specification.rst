@@ -176,8 +176,9 @@ reset, saturating at 65,535. A strobe (``i_tlm_valid`` high) is taken at the
 port register together with its interval, which is ``since`` plus one
 (saturating), so strobes 360 cycles apart carry an interval of 360. Each
 captured strobe updates TLM_LAST, INTERVAL and the peak current
-(``PEAK_CURR = max(PEAK_CURR, I)``), and a write of any value to PEAK_CURR
-clears it to 0.
+(``PEAK_CURR = max(PEAK_CURR, I)``) at the edge that captures it, and a write
+of any value to PEAK_CURR clears it to 0. A strobe captured at the edge of the
+clear is taken after the clear, so PEAK_CURR then holds its current.
 
 5.2 Launch, holding register and overrun
 ----------------------------------------
@@ -197,17 +198,21 @@ with, in order of priority:
 A captured strobe that is not launched (the sequence busy, or the holding
 register launched instead) goes into the one-deep holding register. A strobe
 that finds the holding register full overwrites it, increments the saturating
-16-bit OVERRUNS count and latches the OVERRUN cause. A strobe captured at edge
-t with the sequence idle is therefore launched at edge t + 1.
+16-bit OVERRUNS count and latches the OVERRUN cause. A strobe that goes into
+the holding register at the edge that launches the held strobe overwrites
+nothing and is not an overrun. A strobe captured at edge t with the sequence
+idle is therefore launched at edge t + 1.
 
 5.3 Telemetry stale
 -------------------
 
-Telemetry becomes stale when ``since`` reaches TLM_TIMEOUT (0 turns this off)
-and stops being stale at the edge that captures the next strobe. The rise
-latches the TLM_STALE cause. While stale, the cap demand is replaced by
-SAFE_DEMAND limited to DMAX (section 6.6), and the PI integrators and averages
-hold because no strobe update runs.
+Telemetry becomes stale at the edge at which ``since`` becomes equal to or
+greater than TLM_TIMEOUT (0 turns this off), so a write of a timeout below the
+present count makes it stale at the next edge. It stops being stale at the
+edge that captures the next strobe. The rise latches the TLM_STALE cause.
+While stale, the cap demand is replaced by SAFE_DEMAND limited to DMAX
+(section 6.6), and the PI integrators and averages hold because no strobe
+update runs.
 
 6 Power Cap
 ===========
@@ -263,11 +268,12 @@ and sets its integrator to 0.
 6.5 Current limiter
 -------------------
 
-With I the strobe's current, the current-limiter demand ``C`` becomes
-``min(C + ICC_STEP, DMAX)`` when ``I > ICC_LIMIT``, ``max(C - ICC_STEP, 0)``
-when ``I < ICC_LIMIT - ICC_HYST`` (compared as signed values, so never when
-the hysteresis exceeds the limit), and ``min(C, DMAX)`` otherwise. A disabled
-limiter gives 0 and resets C to 0.
+With I the strobe's current and ``C0 = min(C, DMAX)``, the current-limiter
+demand ``C`` becomes ``min(C0 + ICC_STEP, DMAX)`` when ``I > ICC_LIMIT``,
+``max(C0 - ICC_STEP, 0)`` when ``I < ICC_LIMIT - ICC_HYST`` (compared as
+signed values, so never when the hysteresis exceeds the limit), and ``C0``
+otherwise. Taking C0 first keeps the demand within DMAX after a class-map or
+ceiling write has lowered it. A disabled limiter gives 0 and resets C to 0.
 
 6.6 Cap demand and class split
 ------------------------------
@@ -282,7 +288,9 @@ and read back through DMAX.
 The cap demand of a strobe update is ``D = max`` of the enabled demands of
 PL1, PL2 and the current limiter. While telemetry is stale at launch, and in a
 split-only update, ``D = min(SAFE_DEMAND, DMAX)`` and the limiter states and
-demands are left as they are.
+demands are left as they are. A strobe launched from the holding register
+while telemetry is stale is still a strobe update for sections 6.2 and 6.7,
+and only its limiters are left as they are.
 
 Class c receives ``share[c] = clamp(D - B[c], 0, S[c])``. With ``n = n[c]``
 greater than 0, the quotient ``q = floor(share / n)`` is found as
@@ -291,7 +299,8 @@ greater than 0, the quotient ``q = floor(share / n)`` is found as
 is ``r = share - q * n``. The clusters of class c, taken in increasing cluster
 index, receive ``q + 1`` for the first r of them and q for the rest. An empty
 class receives nothing. The cap level of every cluster and the results below
-change together at the commit edge.
+change together at the commit edge. DMAX, CAP_DEMAND and every cap level are 0
+after reset until the first update commits.
 
 6.7 Results and causes
 ----------------------
@@ -299,8 +308,9 @@ change together at the commit edge.
 At the commit edge of a strobe update, POWER, AVG_SHORT, AVG_LONG, ENERGY,
 the demands, CAP_DEMAND, DMAX and the cap levels change, and UPDATES
 increments by one (modulo 2^16). A split-only update changes only CAP_DEMAND,
-DMAX and the cap levels. At the commit of a strobe update, a limiter whose
-demand is above 0 latches its cause (PL1, PL2 or ICC).
+DMAX and the cap levels. At the commit of a strobe update that runs the
+limiters (telemetry not stale at launch), a limiter whose new demand is above
+0 latches its cause (PL1, PL2 or ICC).
 
 6.8 Recommended settings
 ------------------------
