@@ -206,10 +206,11 @@ idle is therefore launched at edge t + 1.
 5.3 Telemetry stale
 -------------------
 
-Telemetry becomes stale at the edge at which ``since`` becomes equal to or
-greater than TLM_TIMEOUT (0 turns this off), so a write of a timeout below the
-present count makes it stale at the next edge. It stops being stale at the
-edge that captures the next strobe. The rise latches the TLM_STALE cause.
+Telemetry is stale in every cycle in which ``since`` is equal to or greater
+than TLM_TIMEOUT (0 turns this off), so a write of a timeout below the present
+count makes it stale from the cycle in which the write takes effect. It stops
+being stale at the edge that captures the next strobe. The TLM_STALE cause
+latches at the edge that ends the first stale cycle.
 While stale, the cap demand is replaced by SAFE_DEMAND limited to DMAX
 (section 6.6), and the PI integrators and averages hold because no strobe
 update runs.

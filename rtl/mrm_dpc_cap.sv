@@ -571,8 +571,6 @@ module mrm_dpc_cap
   demand_t            cap_demand_r;
   demand_t [NLIM-1:0] demand_r;
   demand_t            dmax_out_r;
-  logic    [NLIM-1:0] pl_set_r;
-  logic               icc_set_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -587,31 +585,21 @@ module mrm_dpc_cap
       integ_r      <= '0;
       icc_r        <= '0;
       dmax_out_r   <= '0;
-      pl_set_r     <= '0;
-      icc_set_r    <= 1'b0;
-    end else begin
-      pl_set_r  <= '0;
-      icc_set_r <= 1'b0;
-      if (commit) begin
-        cap_level_r  <= level_new_r;
-        cap_demand_r <= cap_new_r;
-        dmax_out_r   <= dmax_r;
-        if (tlm_r) begin
-          updates_r   <= updates_r + 16'd1;
-          power_r     <= power_new_r;
-          avg_short_r <= avg_short_new_r;
-          avg_long_r  <= avg_long_new_r;
-          energy_r    <= energy_new_r;
-        end
-        if (run_r) begin
-          demand_r <= demand_new_r;
-          integ_r  <= integ_new_r;
-          icc_r    <= icc_new_r;
-          for (int l = 0; l < NLIM; l++) begin
-            pl_set_r[l] <= (demand_new_r[l] != '0);
-          end
-          icc_set_r <= (icc_new_r != '0);
-        end
+    end else if (commit) begin
+      cap_level_r  <= level_new_r;
+      cap_demand_r <= cap_new_r;
+      dmax_out_r   <= dmax_r;
+      if (tlm_r) begin
+        updates_r   <= updates_r + 16'd1;
+        power_r     <= power_new_r;
+        avg_short_r <= avg_short_new_r;
+        avg_long_r  <= avg_long_new_r;
+        energy_r    <= energy_new_r;
+      end
+      if (run_r) begin
+        demand_r <= demand_new_r;
+        integ_r  <= integ_new_r;
+        icc_r    <= icc_new_r;
       end
     end
   end
@@ -627,9 +615,11 @@ module mrm_dpc_cap
   assign o_pl2_demand = demand_r[1];
   assign o_icc_demand = icc_r;
   assign o_dmax       = dmax_out_r;
-  assign o_pl1_set    = pl_set_r[0];
-  assign o_pl2_set    = pl_set_r[1];
-  assign o_icc_set    = icc_set_r;
+
+  // Cause pulses in the commit cycle, so that a cause latches at the commit edge
+  assign o_pl1_set    = commit && run_r && (demand_new_r[0] != '0);
+  assign o_pl2_set    = commit && run_r && (demand_new_r[1] != '0);
+  assign o_icc_set    = commit && run_r && (icc_new_r != '0);
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -50,6 +50,23 @@ module mrm_dpc_tlm
   end
 
   // ---------------------------------------------------------------------------
+  // Telemetry stale
+  // ---------------------------------------------------------------------------
+  logic stale;
+  logic stale_prev_r;
+
+  // Compared every cycle, so a timeout written below the count acts at once
+  assign stale = (i_timeout != '0) && (since_r >= i_timeout);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_prev_r <= 1'b0;
+    end else begin
+      stale_prev_r <= stale;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Port registers
   // ---------------------------------------------------------------------------
   logic      strobe_r;
@@ -94,11 +111,10 @@ module mrm_dpc_tlm
   interval_t        held_interval_r;
   logic             to_hold;
   logic             overrun;
-  logic             overrun_set_r;
   logic      [15:0] overruns_r;
 
   assign o_launch_tlm = !i_seq_busy && (held_r || strobe_r);
-  assign o_launch = !i_seq_busy && (held_r || strobe_r || o_stale);
+  assign o_launch = !i_seq_busy && (held_r || strobe_r || stale);
 
   // A strobe that goes in as the held one is launched leaves nothing behind
   assign to_hold = strobe_r && (i_seq_busy || held_r);
@@ -124,45 +140,22 @@ module mrm_dpc_tlm
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      overrun_set_r <= 1'b0;
-      overruns_r    <= '0;
-    end else begin
-      overrun_set_r <= overrun;
-      if (overrun && (overruns_r != OVERRUNS_MAX)) begin
-        overruns_r <= overruns_r + 16'd1;
-      end
+      overruns_r <= '0;
+    end else if (overrun && (overruns_r != OVERRUNS_MAX)) begin
+      overruns_r <= overruns_r + 16'd1;
     end
   end
 
-  assign o_volt     = held_r ? held_volt_r : volt_r;
-  assign o_curr     = held_r ? held_curr_r : curr_r;
-  assign o_interval = held_r ? held_interval_r : interval_r;
-
-  // ---------------------------------------------------------------------------
-  // Telemetry stale
-  // ---------------------------------------------------------------------------
-  logic stale_r;
-  logic stale_set_r;
-  logic stale_nxt;
-
-  assign stale_nxt = !i_tlm_valid && (i_timeout != '0) && (since_inc >= i_timeout);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stale_r     <= 1'b0;
-      stale_set_r <= 1'b0;
-    end else begin
-      stale_r     <= stale_nxt;
-      stale_set_r <= stale_nxt && !stale_r;
-    end
-  end
+  assign o_volt          = held_r ? held_volt_r : volt_r;
+  assign o_curr          = held_r ? held_curr_r : curr_r;
+  assign o_interval      = held_r ? held_interval_r : interval_r;
 
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign o_stale         = stale_r;
-  assign o_stale_set     = stale_set_r;
-  assign o_overrun_set   = overrun_set_r;
+  assign o_stale         = stale;
+  assign o_stale_set     = stale && !stale_prev_r;
+  assign o_overrun_set   = overrun;
   assign o_overruns      = overruns_r;
   assign o_last_volt     = volt_r;
   assign o_last_curr     = curr_r;
@@ -192,9 +185,7 @@ module mrm_dpc_tlm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       overrun && (overruns_r != OVERRUNS_MAX) |=> (overruns_r == overruns_prev_r + 16'd1));
   a_stale_cleared :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tlm_valid |=> !stale_r);
-  a_stale_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stale_set == $rose(stale_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tlm_valid |=> !stale);
 `endif
 
 endmodule

@@ -367,9 +367,6 @@ module tb_dpc_cap;
       for (int i = 0; i < NC; i++) begin
         m_level[i] = p_level[i];
       end
-      for (int l = 0; l < 3; l++) begin
-        e_set[l] = p_set[l];
-      end
     endtask
 
     // -------------------------------------------------------------------------
@@ -596,13 +593,13 @@ module tb_dpc_cap;
         @(negedge clk);
         cycle++;
 
+        // Cause pulses in the commit cycle, results from the cycle after it
         if (pending && cycle == launch_at + SEQ_LEN + 1) begin
           model_commit();
           pending = 0;
-        end else begin
-          for (int l = 0; l < 3; l++) begin
-            e_set[l] = 0;
-          end
+        end
+        for (int l = 0; l < 3; l++) begin
+          e_set[l] = pending && (cycle == launch_at + SEQ_LEN) && p_set[l];
         end
 
         text = outputs_differ();
