@@ -237,13 +237,16 @@ module mrm_dpc_cap
   // ---------------------------------------------------------------------------
   // Shared multiplier
   // ---------------------------------------------------------------------------
-  logic                 mul_valid;
-  mul_a_t               mul_a;
-  mul_b_t               mul_b;
-  logic                 mul_p_valid;
-  mul_p_t               mul_p;
-  err_t    [  NLIM-1:0] err_r;
-  demand_t [NCLASS-1:0] share_r;
+  logic                  mul_valid;
+  mul_a_t                mul_a;
+  mul_b_t                mul_b;
+  logic                  mul_p_valid;
+  mul_p_t                mul_p;
+  err_t    [   NLIM-1:0] err_r;
+  demand_t [ NCLASS-1:0] share_r;
+  logic    [CLASS_W-1:0] recip_class;
+
+  assign recip_class = CLASS_W'(step_r - ST_RECIP);
 
   always_comb begin
     mul_valid = 1'b1;
@@ -275,8 +278,8 @@ module mrm_dpc_cap
         mul_b = mul_b_t'(err_r[1]);
       end
       [ST_RECIP : ST_RECIP_LAST]: begin
-        mul_a = mul_a_t'(share_r[step_r-ST_RECIP]);
-        mul_b = mul_b_t'(class_recip(count_r[step_r-ST_RECIP]));
+        mul_a = mul_a_t'(share_r[recip_class]);
+        mul_b = mul_b_t'(class_recip(count_r[recip_class]));
       end
       default: begin
         mul_valid = 1'b0;
