@@ -324,6 +324,9 @@ module mrm_dpc_cap
 
   assign power_avg = avg_t'(mul_p[POWER_SHIFT+:POWER_W]) << AVG_F;
   assign inc       = mul_p[INC_W-1:0];
+
+  // The energy add is split at bit 32 over two steps, so that no carry chain
+  // is longer than 33 bits.
   assign low_sum   = {1'b0, energy_r[HALF_W-1:0]} + {1'b0, inc[HALF_W-1:0]};
 
   always_ff @(posedge i_clk) begin

@@ -116,7 +116,7 @@ module mrm_dpc_tlm
   assign o_launch_tlm = !i_seq_busy && (held_r || strobe_r);
   assign o_launch = !i_seq_busy && (held_r || strobe_r || stale);
 
-  // A strobe that goes in as the held one is launched leaves nothing behind
+  // A strobe that replaces the held one at its launch is no overrun
   assign to_hold = strobe_r && (i_seq_busy || held_r);
   assign overrun = strobe_r && i_seq_busy && held_r;
 
