@@ -48,11 +48,15 @@ module mrm_dpc_throttle
   level_t     [NC-1:0] droop_level;
   level_t     [NC-1:0] target;
   level_t     [NC-1:0] on_target;
+  level_t     [NC-1:0] other_level;
+  level_t     [NC-1:0] cap_or_alert;
   level_t              alert_level;
   dpc_state_e          state_r;
 
   assign alert_level = (i_alert && i_cfg.alert_en) ? i_cfg.alert_level : '0;
 
+  // The cap, alert and floor levels all come from registers, so their maximum
+  // is settled while the droop level is still being mapped
   always_comb begin
     for (int c = 0; c < NC; c++) begin
       case (i_cluster_sev[c])
@@ -62,16 +66,10 @@ module mrm_dpc_throttle
         default: droop_level[c] = '0;
       endcase
 
-      on_target[c] = droop_level[c];
-      if (i_cap_level[c] > on_target[c]) begin
-        on_target[c] = i_cap_level[c];
-      end
-      if (alert_level > on_target[c]) begin
-        on_target[c] = alert_level;
-      end
-      if (i_cfg.floor_level[c] > on_target[c]) begin
-        on_target[c] = i_cfg.floor_level[c];
-      end
+      cap_or_alert[c] = (i_cap_level[c] > alert_level) ? i_cap_level[c] : alert_level;
+      other_level[c]  = (i_cfg.floor_level[c] > cap_or_alert[c]) ?
+          i_cfg.floor_level[c] : cap_or_alert[c];
+      on_target[c] = (droop_level[c] > other_level[c]) ? droop_level[c] : other_level[c];
 
       case (state_r)
         DPC_ON:    target[c] = on_target[c];
@@ -141,7 +139,7 @@ module mrm_dpc_throttle
   always_comb begin
     released = 1'b1;
     for (int c = 0; c < NC; c++) begin
-      released = released && (level_r[c] == '0) && (level_nxt[c] == '0);
+      released = released && (level_r[c] == '0) && (droop_level[c] == '0);
     end
 
     state_nxt = state_r;
