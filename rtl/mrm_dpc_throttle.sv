@@ -91,8 +91,7 @@ module mrm_dpc_throttle
   gap_t   [NC-1:0] gap_nxt;
   gap_t            gap_reload;
 
-  // An interval of 0 releases at every edge, like an interval of 1
-  assign gap_reload = (i_cfg.release_interval == '0) ? '0 : i_cfg.release_interval - 1'b1;
+  assign gap_reload = i_cfg.release_interval - 1'b1;
 
   always_comb begin
     for (int c = 0; c < NC; c++) begin

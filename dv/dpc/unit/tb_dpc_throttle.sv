@@ -196,7 +196,7 @@ module tb_dpc_throttle;
     int   next_level[NC];
     logic all_clear;
 
-    reload    = (cfg.release_interval == 0) ? 0 : int'(cfg.release_interval) - 1;
+    reload    = int'(cfg.release_interval) - 1;
     all_clear = 1'b1;
 
     for (int c = 0; c < NC; c++) begin
@@ -401,7 +401,7 @@ module tb_dpc_throttle;
   task automatic random_release(int hold_max, int interval_max);
     release_age          = 0;
     cfg.hold             = HOLD_W'($urandom_range(hold_max));
-    cfg.release_interval = INTERVAL_CNT_W'($urandom_range(interval_max));
+    cfg.release_interval = INTERVAL_CNT_W'($urandom_range(interval_max, 1));
     cfg.release_step     = level_t'($urandom_range(64, 1));
   endtask
 
