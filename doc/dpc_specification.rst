@@ -131,10 +131,12 @@ severity is:
 
 A stale counter per sensor counts consecutive cycles whose registered valid
 bit is low, saturating at 65,535, and is cleared by a valid cycle. The sensor
-becomes stale when the counter reaches STALE_CFG.TIMEOUT (a timeout of 0 turns
-stale detection off) and stops being stale in the cycle after a registered
-valid bit is high. The rise of a sensor's stale flag latches its SNS_STALE
-cause. Only enabled sensors count, and a disabled sensor is never stale.
+is stale in every cycle in which the counter is at or above STALE_CFG.TIMEOUT
+(a timeout of 0 turns stale detection off), so it stops being stale in the
+cycle after a registered valid bit is high. The rise of a sensor's stale flag
+latches its SNS_STALE cause. Only enabled sensors count. The counter is held
+at 0 while the sensor or the droop path is disabled, and a disabled sensor is
+never stale.
 
 4.3 Cluster severity
 --------------------
@@ -158,9 +160,9 @@ cycle follows within 512 / L cycles.
 ---------------------
 
 Per enabled sensor, every valid sample updates the lowest corrected code
-(``raw + OFFSET``, s10) and, when its severity is 2 or 3 while the severity of
-the previous valid sample of that sensor was 0 or 1, increments a saturating
-16-bit event count. A valid sample at severity 3 of any enabled sensor latches
+(``raw + OFFSET``, s10, with the OFFSET of the cycle in which the registered
+sample is compared) and, when its severity is 2 or 3 while ``sev_hold`` is 0
+or 1, increments a saturating 16-bit event count. A valid sample at severity 3 of any enabled sensor latches
 the SEV3 cause. Reading SNS_STAT[s] returns both values and, at the edge of the
 read, sets the lowest code to 511 (no sample yet) and the count to 0; a
 sample in the same cycle is counted after the clear.
@@ -318,9 +320,24 @@ The throttle has three states. OFF after reset: every target is 0 and, because
 every applied level is 0, every issue enable is high (fail-open). ON while
 CTRL.EN is high. DRAIN when CTRL.EN falls in ON: every target except the droop
 level is forced to 0, the applied levels fall through the hold and release of
-section 7.3, and the droop path stays armed. DRAIN goes to OFF in the cycle
-after every applied level is 0, and back to ON when CTRL.EN rises. In OFF the
-droop path has no effect. STATUS.STATE gives the state.
+section 7.3, and the droop path stays armed. In OFF the droop path has no
+effect. STATUS.STATE gives the state.
+
+The state is a register, and the targets of a cycle follow the state held in
+that cycle. At every edge the state changes as below.
+
+=========  =========================================================  ========
+State      Condition in the cycle that the edge ends                  Next
+=========  =========================================================  ========
+OFF        CTRL.EN high                                               ON
+ON         CTRL.EN low                                                DRAIN
+DRAIN      CTRL.EN high                                               ON
+DRAIN      CTRL.EN low, every applied level 0 and every droop level   OFF
+           (section 4.3) 0
+=========  =========================================================  ========
+
+A droop level in a cycle in which every applied level is 0 therefore keeps the
+block in DRAIN, and OFF always starts with every applied level at 0.
 
 7.2 Target
 ----------
@@ -366,10 +383,12 @@ level the number of enabled clusters is within one of NC * (256 - L) / 256.
 --------------------------
 
 Each cluster counts the cycles in which its ``o_issue_en`` is low in a 64-bit
-modular counter. The count is two cycles behind the port. The low word reads
-at BLOCKED_LO[c], and that read copies the high word into a snapshot that
-BLOCKED_HI[c] returns, so a low read followed by a high read gives one
-consistent 64-bit value. ENERGY_LO and ENERGY_HI work the same way.
+modular counter. The count is two cycles behind the port, so a cycle t in
+which ``o_issue_en`` is low is first counted in the value held in cycle t + 2.
+Both words change at the same edge, also at a carry out of the low word. The
+low word reads at BLOCKED_LO[c], and that read copies the high word into a
+snapshot that BLOCKED_HI[c] returns, so a low read followed by a high read
+gives one consistent 64-bit value. ENERGY_LO and ENERGY_HI work the same way.
 
 8 Registers, Causes and Interrupt
 =================================
