@@ -7,7 +7,8 @@ module tb_dpc_throttle;
   import mrm_dpc_pkg::*;
   import mrm_dpc_reg_pkg::*;
 
-  localparam int NC = NC_MAX;
+  parameter int NC = NC_MAX;
+
   localparam int SPAN = 256;
   localparam int CLUSTER_STEP = SPAN / NC;
   localparam int REPORT_MAX = 10;
@@ -554,6 +555,7 @@ module tb_dpc_throttle;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 40000;
     void'($urandom(seed));
+    $display("clusters %0d, seed %0d, %0d cycles per random scenario", NC, seed, cycles);
 
     cyc                  = 0;
     release_age          = 0;
