@@ -208,10 +208,11 @@ idle is therefore launched at edge t + 1.
 5.3 Telemetry stale
 -------------------
 
-Telemetry becomes stale at the edge at which ``since`` becomes equal to or
-greater than TLM_TIMEOUT (0 turns this off), so a write of a timeout below the
-present count makes it stale at the next edge. It stops being stale at the
-edge that captures the next strobe. The rise latches the TLM_STALE cause.
+Telemetry is stale in every cycle in which ``since`` is equal to or greater
+than TLM_TIMEOUT (0 turns this off), so a write of a timeout below the present
+count makes it stale from the cycle in which the write takes effect. It stops
+being stale at the edge that captures the next strobe. The TLM_STALE cause
+latches at the edge that ends the first stale cycle.
 While stale, the cap demand is replaced by SAFE_DEMAND limited to DMAX
 (section 6.6), and the PI integrators and averages hold because no strobe
 update runs.
@@ -422,8 +423,10 @@ ALERT             14     The synchronized alert rises
 ================  =====  ======================================================
 
 A write whose value is out of a field's range is refused with SLVERR and
-changes no field of that register. The ranges are given in the Marmolada-DPC
-Interface Specification. A THRESH write is refused unless TH1 >= TH2 >= TH3.
+changes no field of that register. The ranges are given in the DPC Interface
+Specification, section 3. A THRESH write is refused unless TH1 >= TH2 >= TH3.
+The registers of a sensor at or above NS or a cluster at or above NC are not
+in the map and answer DECERR.
 
 9 Recommended Settings
 ======================
