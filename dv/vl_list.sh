@@ -15,11 +15,11 @@ build=${BUILD_DIR:-$root/build/verilator}
 jobs=${JOBS:-$(nproc)}
 start=$SECONDS
 
-# The top-level bench is built without inlining its functions and tasks.
+# The top-level benches are built without inlining their functions and tasks.
 # With the nested test tasks inlined, one file of its model alone compiles
 # for more than 15 minutes, against about one minute for the whole build
 # without. Its test tasks write module variables, so IMPURE is waived.
-no_inline_tops=tb
+no_inline_tops="tb tb_dpc"
 
 cd "$root"
 mkdir -p "$build/data" "$build/runs"

@@ -29,6 +29,12 @@ UNITS = {
               ("rtl/mrm_phase_est.sv", "phase_est"), ("rtl/mrm_phase_balance.sv", "phase_balance")],
     "dpwm": [("rtl/mrm_dpwm.sv", "dpwm"), ("rtl/mrm_dpwm_chan.sv", "dpwm")],
     "protection": [("rtl/mrm_protect.sv", "protect")],
+    "dpc_registers": [("rtl/mrm_dpc_regfile.sv", "dpc_unit_regfile")],
+    "dpc_droop": [("rtl/mrm_dpc_droop.sv", "dpc_random_1")],
+    "dpc_cap": [("rtl/mrm_dpc_tlm.sv", "dpc_tlm_hold"), ("rtl/mrm_dpc_cap.sv", "dpc_unit_cap"),
+                ("rtl/mrm_dpc_mult.sv", "dpc_unit_cap")],
+    "dpc_throttle": [("rtl/mrm_dpc_throttle.sv", "dpc_unit_throttle"),
+                     ("rtl/mrm_dpc_pattern.sv", "dpc_unit_throttle")],
 }
 
 # Fixed operator list: (name, pattern, replacement), first match wins
