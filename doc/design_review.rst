@@ -139,3 +139,42 @@ R6     A count that a hint kept above N_CFG fell one phase a        medium    Th
        DWELL, and N_MIN above the usable count had no defined                 usable count bounds N_MIN                                    ``top_random_4``,
        outcome                                                                                                                             ``top_random_1``
 =====  ===========================================================  ========  ===========================================================  ==================================
+
+4 Droop-Response and Power-Capping Controller
+=============================================
+
+The plan of the DPC was reviewed against the requirements, before its RTL, by
+a reviewer who had no part in it. PC1 to PC5 are its findings, and the DPC
+Block Specification carries their fixes. PC6 was found while the DPC
+reference model was written from the specification: a latency that the plan
+stated cannot be met by the pattern it chose. The covering tests are DPC lines
+of the test list, described in the DPC Test Plan.
+
+The findings, their severity, the fix and the covering test are listed below.
+
+=====  ===========================================================  ========  ===========================================================  ==================================
+No.    Failing case                                                 Severity  Fix                                                          Covered by
+=====  ===========================================================  ========  ===========================================================  ==================================
+PC1    Per-cluster sigma-delta accumulators lose their stagger:     high      Enables come from one shared free-running counter, cluster   ``dpc_dp1``,
+       after class 0 sits at level 64 and class 1 at 0 for T                  c enabled when (bitrev8(n) + c x 256 / NC) mod 256 >= L,     ``dpc_unit_throttle``,
+       cycles (T = 2 mod 4), a common level of 192 enables 8, 8,              with no per-cluster state                                    ``dpc_random_*``
+       0, 0 clusters per cycle, a 90 MHz current train
+PC2    Writing the enable to 0 while a severity-3 droop holds       high      Disable drains the applied levels through hold and release   ``dpc_drain``
+       every cluster at 256 dropped every level to 0 in one                   with the droop path armed, and the block is fail-open only
+       cycle, with the droop path already off                                 once every level is 0. Reset alone is an immediate
+                                                                              fail-open
+PC3    A write of the averaging exponent rescaled the average by    high      Averages keep a fixed 20 fraction bits, so k changes only    ``dpc_dp3``,
+       2^dk: from 12 to 16 the long average read 5 W instead of               the time constant                                            ``dpc_unit_cap``
+       80 W and left the load uncapped for about 93 ms
+PC4    The class mapping in per-cluster levels had a dead zone      high      The demand counts cluster-levels, class c spans n x CEIL,    ``dpc_dp4``,
+       for every empty class and a loop gain that varied 16:1                 its share is split as q or q + 1 with q from a 1/n table on  ``dpc_unit_cap``,
+       with class size, and moving 8 clusters into class 0 at D               the shared multiplier, and spans and DMAX are adopted at     ``dpc_model_ref``
+       = 300 stopped all 16 clusters at once                                  the next update
+PC5    A 32-bit blocked-cycle counter saturates after 11.9 s of     medium    A 64-bit modular counter read through a high-word snapshot   ``dpc_dp5``,
+       full block, so a monitor reading once a second sees zero               at the low-word read                                         ``dpc_snapshot``
+       throttling on a cluster still stopped
+PC6    The plan promised the first blocked cycle within 512 / L     low       The specification states 768 / L, the bound over every       ``dpc_droop_latency``,
+       cycles of a level change. A run of L codes in bit-reversed             level and cluster offset (at most 2.8 x 256 / L), and the    ``dpc_model_ref``
+       order can straddle aligned blocks, so cluster 1 at L = 37              level-256 latency of three edges is unchanged
+       to 45 waits up to 14 cycles where 512 / L is 11.4 to 13.8
+=====  ===========================================================  ========  ===========================================================  ==================================

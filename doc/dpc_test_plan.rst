@@ -149,37 +149,37 @@ The DPC findings of the Design Review are covered by the tests below.
 =====  =================================================  ====================
 No.    What the test does                                 Test
 =====  =================================================  ====================
-DP1    Levels made different by classes, masks and        ``dpc_dp1``
+PC1    Levels made different by classes, masks and        ``dpc_dp1``
        floors, then one common level. The enabled
        clusters are within one of the mean in every
        cycle, and every cluster has exactly 256 - L
        enabled cycles in the 256 cycles measured
-DP2    Disable while every cluster is at 256 from a       ``dpc_drain``
+PC2    Disable while every cluster is at 256 from a       ``dpc_drain``
        droop and while capped by the safe demand. The
        levels fall at the release rate, a droop during
        the drain still throttles, and the state reaches
        OFF only at level 0
-DP3    Writes of both exponents up and down while         ``dpc_dp3``
+PC3    Writes of both exponents up and down while         ``dpc_dp3``
        capped, inside the stable range of the
        recommended gains. The average moves by less than
        3% across the write, and the demand changes by no
        more than twice its largest change between
        updates at the old or the new exponent, plus 8
-DP4    Class-map and ceiling writes while capped. After   ``dpc_dp4``
+PC4    Class-map and ceiling writes while capped. After   ``dpc_dp4``
        each, the total of the levels equals the demand,
        and the demand changes by no more than twice its
        largest change between updates before, plus 8.
        The PL1 and PL2 targets are met with one
        coefficient set for 1, 4 and 16 clusters in class
        0 and with an empty class
-DP5    Energy read as a snapshot across more than 50      ``dpc_dp5``
+PC5    Energy read as a snapshot across more than 50      ``dpc_dp5``
        low-word carries, each value equal to the sum at
        some commit as the testbench keeps it, and the
        blocked count of a cluster at level 256
 =====  =================================================  ====================
 
 The blocked-cycle counter cannot carry its low word in simulation (2^32
-cycles), so DP5 checks the snapshot rule at a carry on the energy count,
+cycles), so PC5 checks the snapshot rule at a carry on the energy count,
 which shares it.
 
 5 Figures
