@@ -190,7 +190,7 @@ accepted in every loop state.
 
 An update takes the droop, FF, reciprocal RV, truncation flag, loop state and
 every configuration value it uses (VREF, SS_STEP, SS_TIMEOUT, SKIP_EN,
-DUTY_MIN, DUTY_MAX, PERIOD, MIN_ON and the fast-path settings) in the cycle in
+SKIP_MARGIN, DUTY_MIN, DUTY_MAX and the fast-path settings) in the cycle in
 which its sample is accepted. An
 FF or RV strobed in cycle t is used by samples accepted in cycle t + 1 or
 later. The droop of a total-current update strobed in cycle t is used by
@@ -245,10 +245,10 @@ integrator freezes in any of these cases:
 * the truncation flag T[n] of this update is set and inc is positive.
 
 An update is high when its Draw exceeds DUTY_MAX or its u is at the positive
-limit 2^23 - 1. It is low when its Draw is below DUTY_MIN, when its onepu is
-zero or less (section 5.4), or when skip mode is on (section 9.3) and
-``Draw * PERIOD < max(MIN_ON - 1, 0) << 16``, so that even with the dither
-carry every pulse would be skipped and a lower u would have no effect. The flags of update n stand through any
+limit 2^23 - 1. It is low when its Draw is below DUTY_MIN or when its onepu
+is zero or less (section 5.4). Skip mode adds no low case, because the
+short-pulse carry of section 9.9 delivers every on-count below MIN_ON, so a
+lower u still lowers the charge. The flags of update n stand through any
 re-initialization at its end, the hand-over preset clears them, and OFF clears
 them.
 
@@ -372,15 +372,31 @@ and lets a pre-biased output above the setpoint come down at the rate of its
 load. An output that falls faster than the ramp is caught by the loop,
 which builds current so that the output follows the target down.
 
-Outside CLOSED the DPWM uses diode emulation whatever SKIP_EN says. ``o_ss_skip`` is set at each SS_OPEN update whose raw error
-sample is zero or more (Vout at or above Vref), and at each SS_CLOSED update
-whose e[n] is zero or less (Vout at or above its target), and every other
-update clears it. While it is set the DPWM skips every pulse. This keeps a pre-charged
-output from being sunk through the low-side switches, and keeps a lightly
-loaded output from overcharging under open-loop duty. An output held above the
-window by another source keeps the loop in SS_OPEN with every pulse skipped.
-Diode emulation is released, and undervoltage counted (section 11.2), only in
-CLOSED.
+Outside CLOSED the DPWM uses diode emulation whatever SKIP_EN says. Every
+update sets ``o_ss_skip`` as given below, and the value holds until the next
+update. OFF clears it, and an interrupted update leaves it clear.
+
+=========================  ================================================
+Update                     ``o_ss_skip``
+=========================  ================================================
+SS_OPEN                    Set when the raw error sample is zero or more
+                           (Vout at or above Vref)
+SS_CLOSED                  Set when e[n] <= -SKIP_MARGIN
+CLOSED with SKIP_EN set    Set when e[n] <= -SKIP_MARGIN
+Any other                  Clear
+=========================  ================================================
+
+SKIP_EN and SKIP_MARGIN are the values of the accept cycle. The flag of the
+last closed-ramp update therefore holds into CLOSED until the first CLOSED
+update. In SS_OPEN the DPWM skips every pulse while the flag is set. This
+keeps a pre-charged output from being sunk through the low-side switches,
+and keeps a lightly loaded output from overcharging under open-loop duty. An
+output held above the window by another source keeps the loop in SS_OPEN with
+every pulse skipped. In SS_CLOSED and CLOSED the flag means that the output is
+at least SKIP_MARGIN above its target, and the DPWM skips a pulse on it only
+under the output rule of section 9.9, which needs every switching phase in
+discontinuous conduction. Diode emulation is released, and undervoltage
+counted (section 11.2), only in CLOSED.
 
 The duty of a lightly loaded phase in diode emulation is lower than the duty
 of continuous conduction, so when SKIP_EN is clear the last closed-ramp update
@@ -409,8 +425,7 @@ included. When a sample accepted outside OFF and CLOSED brings the count to
 exactly SS_TIMEOUT x 256, it raises ``o_ss_timeout`` for one cycle, the cycle
 after the accept, and protection latches the rail cause SS_TIMEOUT (section
 11.2). SS_TIMEOUT is read in each accept cycle, so a value written below the
-present count takes effect at the next soft start. PERIOD and MIN_ON in the
-low flag of section 5.3 are the register values of the accept cycle. An SS_TIMEOUT of
+present count takes effect at the next soft start. An SS_TIMEOUT of
 zero never times out. The reset value, 64, allows 16,384 updates (1.64 ms),
 which covers the ramp at the reset SS_STEP, the wake of the slowest stage and
 the discharge of a 0.9 V pre-bias by a light load. An output that another
@@ -759,8 +774,9 @@ carrying.
 
 The balance loop runs at every sharing-quotient update (``i_share_valid``)
 with the quotient S and the averages in that cycle. A phase integrates when it
-is ON, the fast path is not active, and it was not truncated by overcurrent
-since the previous balance update.
+is ON, the fast path is not active, and since the previous balance update it
+was neither truncated by overcurrent nor skipped by the output rule of
+section 9.9 (``i_output_skip``). A phase that does not integrate is frozen.
 
 ``err = sat(S - avg, 21)``
 
@@ -785,7 +801,8 @@ change only at a balance update, all together, at most 32 cycles after
 ``i_share_valid``. A phase that leaves the switching states has its
 accumulator and trim cleared within two cycles. A truncation in the cycle
 before ``i_share_valid`` counts for that update, and ``i_fast`` is taken in the
-cycle of ``i_share_valid``.
+cycle of ``i_share_valid``. An ``i_output_skip`` pulse counts for the update
+whose ``i_share_valid`` comes in the same cycle or later, and for no other.
 
 8.7 Balance settings
 --------------------
@@ -933,14 +950,15 @@ the phase leaves the switching set)
 
 ``on = base + carry``
 
-The accumulator advances at every period start. The on-count is then limited.
+The accumulator advances at every period start, skipped periods included.
+The on-count is then limited.
 
-* If on < MIN_ON, the period is skipped in skip mode, and otherwise on = MIN_ON.
+* If on < MIN_ON, the short-pulse carry decides the period in skip mode
+  (section 9.9), and otherwise on = MIN_ON.
 * on is at most P - MIN_OFF.
 
-Skip mode is SKIP_EN, or the loop in any state but CLOSED. A period is also skipped
-when ``i_ss_skip`` is high, and when ``i_oc_hold`` of the phase is high at its
-start (section 9.5).
+Skip mode is SKIP_EN, or the loop in any state but CLOSED. Section 9.9 gives
+every reason to skip a period and the order in which they apply.
 
 9.4 Output
 ----------
@@ -1100,6 +1118,82 @@ The time constant is 2^12 ticks (11.4 us). The loop gain per period is
 P / 4096, at most 0.22, so that the correction settles without overshoot. It
 does not fight the balance loop, whose trim is taken out of x and which acts
 through the phase current over many periods.
+
+9.9 Light-load pulses
+---------------------
+
+In skip mode an on-count below MIN_ON is never raised to MIN_ON. Each phase
+keeps a short-pulse carry k, which collects such on-counts until together
+they make one pulse of exactly MIN_ON. The delivered volt-seconds then equal
+those commanded, no pulse from the carry is wider than MIN_ON, and the charge
+of a period never falls as the on-count rises. A pulse of the whole collected
+width would instead deliver a charge that grows with its square in
+discontinuous conduction. k is u8 in counts and resets to zero.
+
+Every period start is decided by the first row below that applies. Here on is
+the on-count of section 9.3 after the dither and before its limits. Every
+input is taken in the cycle before the period start, which is the cycle in
+which the master count is one below the offset of the slot (P - 1 for
+slot 0, which starts in the wrap cycle). MIN_ON and MIN_OFF may come from any cycle up to 16
+cycles before the period start, so MIN_TIME should not be written while the
+rail runs.
+
+=====  ============================================  ==================  ==================
+Row    Condition                                     Period              k after the start
+=====  ============================================  ==================  ==================
+1      ``i_oc_hold[p]`` high (section 9.5)           Skipped             k
+2      Loop SS_OPEN and ``i_ss_skip`` high           Skipped             k
+3      Output rule (below)                           Skipped             0
+4      on >= MIN_ON                                  Pulse of on         k
+5      Skip mode off                                 Pulse of MIN_ON     0
+6      k + on >= MIN_ON                              Pulse of MIN_ON     k + on - MIN_ON
+7      Otherwise                                     Skipped             k + on
+=====  ============================================  ==================  ==================
+
+Every pulse is then limited to P - MIN_OFF (section 9.3). The output rule
+wins over the carry. A period that it skips has no pulse even when k + on has
+reached MIN_ON or on is MIN_ON or more, and it clears k. A pulse of row 4
+leaves k as it is. k grows only in row 7, where it stays below MIN_ON, so it
+never exceeds 254.
+
+k is also set to zero in the cycle after every cycle in which one of the
+following holds, and this clear wins over a period start in that cycle.
+
+* Skip mode is off (diode emulation released).
+* The loop is OFF (rail off).
+* The phase is not in the switching set of the master period (section 9.1).
+
+Truncation, the fast-path override and a forced LOW do not change k.
+
+The output rule skips the period of phase p when all of the following hold in
+the cycle before its period start.
+
+* Skip mode is on and the loop is SS_CLOSED or CLOSED.
+* ``i_ss_skip`` is high, so the output is at least SKIP_MARGIN above its
+  target (section 5.5).
+* Phase p is not in RAMP_IN (``i_ramp_in[p]`` low).
+* Every phase of the switching set of the master period, p included, has its
+  discontinuous-conduction flag set.
+
+The discontinuous-conduction flag of a phase is taken at each of its period
+starts. It is set when the output of the phase was TRI in the cycle before
+that start, which means that its current reached the zero-cross threshold, or
+that it was skipped or not driven, and it is cleared otherwise. For phase p
+itself the rule uses the value being taken at this start. The flag is held
+between period starts and cleared in every cycle in which the phase is not in
+the switching set, so that a phase that has joined counts as continuous until
+its first period start. A phase in RAMP_IN is exempt from the rule because it
+has no current yet and would otherwise be held off by the ripple of the
+others, but its flag still counts for the others. The rule is therefore off
+while any switching phase is in continuous conduction.
+
+A period that the output rule skips is TRI throughout, and
+``o_output_skip[p]`` pulses in its period start cycle together with
+``o_period_start[p]``. The balance loop holds the phase at its next update
+(section 8.6). The rule bounds an overshoot to about one pulse while the
+integrator moves from the preset of continuous conduction down to the duty of
+discontinuous conduction, and the integrator keeps integrating, so the mean
+output is still regulated.
 
 10 Hint Scheduler
 =================
