@@ -83,6 +83,7 @@ package mrm_reg_pkg;
   localparam addr_t A_UV_CFG        = 12'h0A8;
   localparam addr_t A_VINUV_CFG     = 12'h0AC;
   localparam addr_t A_HINT_CFG      = 12'h0B0;
+  localparam addr_t A_SKIP_MARGIN   = 12'h0B4;
   localparam addr_t A_CAL_BASE      = 12'h0C0;
   localparam addr_t A_OCL_BASE      = 12'h0E0;
   localparam addr_t A_STATUS        = 12'h100;
@@ -129,6 +130,8 @@ package mrm_reg_pkg;
   // ---------------------------------------------------------------------------
   typedef logic [15:0] u16_t;
   typedef logic signed [15:0] s16_t;
+  localparam int MARGIN_W = 12;
+  typedef logic [MARGIN_W-1:0] margin_t;
 
   typedef struct packed {
     // CTRL
@@ -146,6 +149,7 @@ package mrm_reg_pkg;
     period_t                   period;
     logic [MINT_W-1:0]         min_on;
     logic [MINT_W-1:0]         min_off;
+    margin_t                   skip_margin;
     duty_t                     duty_min;
     duty_t                     duty_max;
     // Compensator
@@ -201,6 +205,7 @@ package mrm_reg_pkg;
   localparam period_t             RST_PERIOD       = 10'd360;
   localparam logic [MINT_W-1:0]   RST_MIN_ON       = 8'd11;
   localparam logic [MINT_W-1:0]   RST_MIN_OFF      = 8'd18;
+  localparam margin_t             RST_SKIP_MARGIN  = 12'd64;
   localparam duty_t               RST_DUTY_MIN     = 16'h0000;
   localparam duty_t               RST_DUTY_MAX     = 16'h4000;
   localparam u16_t                RST_VREF         = 16'd9600;

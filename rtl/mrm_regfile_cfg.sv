@@ -42,6 +42,7 @@ module mrm_regfile_cfg
     cfg.period        = RST_PERIOD;
     cfg.min_on        = RST_MIN_ON;
     cfg.min_off       = RST_MIN_OFF;
+    cfg.skip_margin   = RST_SKIP_MARGIN;
     cfg.duty_min      = RST_DUTY_MIN;
     cfg.duty_max      = RST_DUTY_MAX;
     cfg.vref          = RST_VREF;
@@ -127,6 +128,7 @@ module mrm_regfile_cfg
       A_UV_CFG:                view.data[23:0] = {cfg.uv_count, 6'd0, cfg.uv_th};
       A_VINUV_CFG:             view.data = {cfg.vinuv_hyst, cfg.vinuv_th};
       A_HINT_CFG:              view.data[3:0] = cfg.hint_margin;
+      A_SKIP_MARGIN:           view.data[MARGIN_W-1:0] = cfg.skip_margin;
       default: begin
         if (in_block(addr, A_CAL_BASE)) begin
           view.data[27:0] = {cfg.cal_offset[phase_of(addr)], cfg.cal_gain[phase_of(addr)]};
@@ -198,6 +200,7 @@ module mrm_regfile_cfg
       end
       A_VINUV_CFG:             {result.vinuv_hyst, result.vinuv_th} = data;
       A_HINT_CFG:              result.hint_margin = data[3:0];
+      A_SKIP_MARGIN:           result.skip_margin = data[MARGIN_W-1:0];
       default: begin
         if (in_block(addr, A_CAL_BASE)) begin
           result.cal_gain[phase_of(addr)]   = data[GAIN_W-1:0];
@@ -225,6 +228,9 @@ module mrm_regfile_cfg
       end
       A_EST_CFG: begin
         legal = (data[4:0] >= 5'(EST_K_MIN)) && (data[4:0] <= 5'(EST_K_MAX));
+      end
+      A_SKIP_MARGIN: begin
+        legal = (data[MARGIN_W-1:0] != '0);
       end
       default: legal = 1'b1;
     endcase
@@ -296,6 +302,8 @@ module mrm_regfile_cfg
   assert property (o_cfg.n_min >= 4'd1 && o_cfg.n_min <= 4'(NPH));
   a_est_k_range :
   assert property (o_cfg.est_k >= 5'(EST_K_MIN) && o_cfg.est_k <= 5'(EST_K_MAX));
+  a_skip_margin_range :
+  assert property (o_cfg.skip_margin != '0);
 `endif
 
 endmodule

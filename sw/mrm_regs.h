@@ -16,6 +16,8 @@
 #define MRM_N_MAX_LIMIT                 8u
 #define MRM_EST_K_MIN                   6u
 #define MRM_EST_K_MAX                   16u
+#define MRM_SKIP_MARGIN_MIN             1u
+#define MRM_SKIP_MARGIN_MAX             4095u
 #define MRM_NBANK                       4u
 #define MRM_HINT_DEPTH                  16u
 #define MRM_EVLOG_DEPTH                 32u
@@ -74,6 +76,7 @@
 #define MRM_UV_CFG                      0x0A8u
 #define MRM_VINUV_CFG                   0x0ACu
 #define MRM_HINT_CFG                    0x0B0u
+#define MRM_SKIP_MARGIN                 0x0B4u
 #define MRM_CAL_BASE                    0x0C0u
 #define MRM_CAL(p)                      (MRM_CAL_BASE + 4u * (unsigned)(p))
 #define MRM_OC_LIMIT_BASE               0x0E0u
@@ -147,6 +150,7 @@
 #define MRM_UV_CFG_RESET                0x00040338u
 #define MRM_VINUV_CFG_RESET             0x06407080u
 #define MRM_HINT_CFG_RESET              2u
+#define MRM_SKIP_MARGIN_RESET           64u
 #define MRM_CAL_RESET                   0x08004000u
 #define MRM_OC_LIMIT_RESET              0x00000FFFu
 
@@ -240,6 +244,9 @@
 
 #define MRM_HINT_CFG_MARGIN_SHIFT       0u
 #define MRM_HINT_CFG_MARGIN_MASK        0x0000000Fu
+
+#define MRM_SKIP_MARGIN_SHIFT           0u
+#define MRM_SKIP_MARGIN_MASK            0x00000FFFu
 
 #define MRM_CAL_GAIN_SHIFT              0u
 #define MRM_CAL_GAIN_MASK               0x0000FFFFu
