@@ -240,8 +240,7 @@ module mrm_comp
   u16_t                   ss_step_r;
   logic    [VREF_E_W-1:0] vref_e_r;
   logic                   skip_en_r;
-  period_t                period_r;
-  logic    [  MINT_W-1:0] skip_floor_r;
+  margin_t                margin_r;
   logic                   slope_en_r;
   u16_t                   fp_entry_r;
   s16_t                   fp_exit_r;
@@ -263,8 +262,7 @@ module mrm_comp
       ss_step_r    <= '0;
       vref_e_r     <= '0;
       skip_en_r    <= 1'b0;
-      period_r     <= '0;
-      skip_floor_r <= '0;
+      margin_r     <= '0;
       slope_en_r   <= 1'b0;
       fp_entry_r   <= '0;
       fp_exit_r    <= '0;
@@ -286,8 +284,7 @@ module mrm_comp
         ss_step_r    <= (i_cfg.ss_step == '0) ? 16'd1 : i_cfg.ss_step;
         vref_e_r     <= VREF_E_W'(i_cfg.vref) * VREF_E_W'(VREF_TO_E);
         skip_en_r    <= i_cfg.skip_en;
-        period_r     <= i_cfg.period;
-        skip_floor_r <= (i_cfg.min_on == '0) ? '0 : i_cfg.min_on - 1'b1;
+        margin_r     <= i_cfg.skip_margin;
         slope_en_r   <= i_cfg.slope_en;
         fp_entry_r   <= i_cfg.fp_entry;
         fp_exit_r    <= i_cfg.fp_exit;
@@ -324,6 +321,8 @@ module mrm_comp
       .i_rv_ok       (i_rv_ok),
       .i_ss_step     (i_cfg.ss_step),
       .i_ss_timeout  (i_cfg.ss_timeout),
+      .i_skip_en     (skip_en_r),
+      .i_skip_margin (margin_r),
       .i_accept      (accept),
       .i_err_raw     (i_err_raw),
       .i_busy        (busy),
@@ -532,7 +531,6 @@ module mrm_comp
   // ---------------------------------------------------------------------------
   logic draw_hi;
   logic draw_lo;
-  logic skip_low;
 
   mrm_comp_law u_law (
       .i_clk      (i_clk),
@@ -554,7 +552,7 @@ module mrm_comp
       .i_prod     (prod_r),
       .i_draw_hi  (draw_hi),
       .i_draw_lo  (draw_lo),
-      .i_skip_low (skip_low),
+      .i_skip_low (1'b0),
       .o_e1       (e1),
       .o_e2       (e2),
       .o_p1       (p1),
@@ -608,39 +606,6 @@ module mrm_comp
 
   assign o_duty_valid = duty_valid_r;
   assign o_duty       = duty_r;
-
-  // ---------------------------------------------------------------------------
-  // Skip-mode low flag
-  // ---------------------------------------------------------------------------
-  // The flag is ready one step after the duty, ahead of its use in the next
-  // update and in a re-initialization. The floor is MIN_ON - 1 because the
-  // dither carry still lifts a base of MIN_ON - 1 to a full pulse.
-  localparam int PULSE_W = DUTY_W + PERIOD_W;
-
-  duty_t               draw_r;
-  logic                skip_mode_r;
-  logic  [PULSE_W-1:0] pulse_full;
-  logic                skip_low_r;
-
-  assign pulse_full = PULSE_W'(draw_r) * PULSE_W'(period_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      draw_r      <= '0;
-      skip_mode_r <= 1'b0;
-      skip_low_r  <= 1'b0;
-    end else begin
-      if (update_done) begin
-        draw_r      <= draw;
-        skip_mode_r <= skip_en_r || (mode != LOOP_CLOSED);
-      end
-      if (update_end) begin
-        skip_low_r <= skip_mode_r && (pulse_full < (PULSE_W'(skip_floor_r) << DUTY_W));
-      end
-    end
-  end
-
-  assign skip_low = skip_low_r;
 
   // ---------------------------------------------------------------------------
   // Coefficient banks
@@ -697,13 +662,6 @@ module mrm_comp
   assert property (o_duty_valid && (mode inside {LOOP_OFF, LOOP_WAIT}) |-> o_duty == '0);
   a_duty_stopped :
   assert property (update_done && stopped |=> o_duty == '0);
-
-  // Skip-mode low flag
-  a_skip_low_mode :
-  assert property ((step_r == comp_step_t'(COMP_STEP_G)) && skip_low_r |-> skip_mode_r);
-  a_skip_low_closed :
-  assert property ((step_r == comp_step_t'(COMP_STEP_G)) && skip_low_r && (mode == LOOP_CLOSED) |->
-      skip_en_r);
 
   // Re-initialization at the end of the closed ramp
   a_last_reinit :

@@ -15,6 +15,8 @@ module mrm_comp_start
     input  logic                     i_rv_ok,
     input  u16_t                     i_ss_step,
     input  u16_t                     i_ss_timeout,
+    input  logic                     i_skip_en,
+    input  margin_t                  i_skip_margin,
     // Update sequencer
     input  logic                     i_accept,
     input  verr_t                    i_err_raw,
@@ -340,17 +342,22 @@ module mrm_comp_start
   assign o_ss_timeout = ss_timeout_r;
 
   // ---------------------------------------------------------------------------
-  // Loop state and soft-start skip
+  // Loop state and skip flag
   // ---------------------------------------------------------------------------
   logic ss_skip_r;
   logic skip_new;
+  logic over_target;
 
-  // The last closed-ramp update can set the skip, which then holds into
-  // CLOSED until the first CLOSED update clears it.
+  // On the open ramp the flag skips every pulse. From the closed ramp on it
+  // marks the output at least SKIP_MARGIN above its target, and the DPWM acts
+  // on it only while every switching phase is in discontinuous conduction.
+  assign over_target = (e_r <= -err_t'(i_skip_margin));
+
   always_comb begin
     case (mode_r)
       LOOP_SS:        skip_new = raw_nonneg_r;
-      LOOP_SS_CLOSED: skip_new = (e_r <= err_t'(0));
+      LOOP_SS_CLOSED: skip_new = over_target;
+      LOOP_CLOSED:    skip_new = over_target && i_skip_en;
       default:        skip_new = 1'b0;
     endcase
   end
@@ -406,7 +413,7 @@ module mrm_comp_start
   logic in_ramp;
   logic in_closed;
   logic ramp_done;
-  logic e_at_target;
+  logic e_over_margin;
   logic e_in_end_band;
 
   assign in_wait       = (state_r == LOOP_WAIT);
@@ -415,7 +422,7 @@ module mrm_comp_start
   assign in_closed     = (state_r == LOOP_CLOSED);
 
   assign ramp_done     = update_done && (mode_r == LOOP_SS_CLOSED) && !stopped && i_rail_run;
-  assign e_at_target   = (e_r <= err_t'(0));
+  assign e_over_margin = ($signed(DIFF_W'(e_r)) + $signed(DIFF_W'({1'b0, i_skip_margin})) <= 0);
   assign e_in_end_band = (e_r >= err_t'(END_E_MIN)) && (LAG_W'(e_r) <= band_r);
 
   // Loop state order
@@ -433,10 +440,14 @@ module mrm_comp_start
   assert property (o_ss_skip |-> (in_open || in_ramp || in_closed));
   a_skip_closed_from_ramp :
   assert property (o_ss_skip && in_closed |-> $past(in_ramp || o_ss_skip));
-  a_skip_cleared_closed :
-  assert property (update_done && (mode_r == LOOP_CLOSED) |=> !o_ss_skip);
-  a_skip_ramp_at_target :
-  assert property (ramp_done |=> (o_ss_skip == $past(e_at_target)));
+  a_skip_closed_set :
+  assert property (update_done && (mode_r == LOOP_CLOSED) && !stopped && i_rail_run &&
+      e_over_margin && i_skip_en |=> o_ss_skip);
+  a_skip_closed_clear :
+  assert property (update_done && (mode_r == LOOP_CLOSED) && !(e_over_margin && i_skip_en) |=>
+      !o_ss_skip);
+  a_skip_ramp_over_margin :
+  assert property (ramp_done |=> (o_ss_skip == $past(e_over_margin)));
 
   // Ramp and target
   a_ramp_cleared :
