@@ -21,6 +21,7 @@ module mrm_dpwm
     input  logic        [PH_CNT_W-1:0]               i_n_switching,
     input  trim_t       [     NPH-1:0]               i_trim,
     input  logic        [     NPH-1:0]               i_ramp,
+    input  logic        [     NPH-1:0]               i_ramp_in,
     // Protection and sense
     input  logic        [     NPH-1:0]               i_drive_ok,
     input  logic        [     NPH-1:0]               i_truncate,
@@ -31,6 +32,7 @@ module mrm_dpwm
     output pwm_e        [     NPH-1:0]               o_pwm,
     output logic        [     NPH-1:0]               o_period_start,
     output logic        [     NPH-1:0]               o_truncated,
+    output logic        [     NPH-1:0]               o_output_skip,
     output logic                                     o_wrap
 );
 
@@ -458,12 +460,39 @@ module mrm_dpwm
   end
 
   // ---------------------------------------------------------------------------
-  // Channels
+  // Skip conditions
   // ---------------------------------------------------------------------------
-  logic skip_mode;
+  logic           skip_mode;
+  logic           open_skip;
+  logic           rule_on;
+  logic           rail_off;
+  logic [NPH-1:0] dcm;
+  logic [NPH-1:0] others_dcm;
+  logic [NPH-1:0] rule_armed;
 
   // Diode emulation through the whole start-up
   assign skip_mode = i_cfg.skip_en || (i_loop_state != LOOP_CLOSED);
+  assign open_skip = i_ss_skip && (i_loop_state == LOOP_SS);
+  assign rule_on   = i_ss_skip && skip_mode &&
+      ((i_loop_state == LOOP_SS_CLOSED) || (i_loop_state == LOOP_CLOSED));
+  assign rail_off = (i_loop_state == LOOP_OFF);
+
+  // Each channel adds its own flag, taken in the same cycle as the decision
+  always_comb begin
+    for (int p = 0; p < NPH; p++) begin
+      others_dcm[p] = 1'b1;
+      for (int q = 0; q < NPH; q++) begin
+        if ((q != p) && switch_r[q] && !dcm[q]) begin
+          others_dcm[p] = 1'b0;
+        end
+      end
+      rule_armed[p] = rule_on && !i_ramp_in[p] && others_dcm[p];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Channels
+  // ---------------------------------------------------------------------------
 
   for (genvar p = 0; p < NPH; p++) begin : g_chan
     mrm_dpwm_chan u_chan (
@@ -472,13 +501,17 @@ module mrm_dpwm
         .i_min_on          (i_cfg.min_on),
         .i_min_off         (i_cfg.min_off),
         .i_skip_mode       (skip_mode),
-        .i_ss_skip         (i_ss_skip),
+        .i_open_skip       (open_skip),
+        .i_rule_armed      (rule_armed[p]),
+        .i_rail_off        (rail_off),
         .i_fast            (i_fast),
         .i_member          (switch_r[p]),
         .i_start_hit       (start_hit[p]),
         .i_next_load       (prod_phase_r == PH_IDX_W'(p)),
         .i_next_dp         (prod_dp_r),
         .i_next_frac       (prod_r[DUTY_W-1:0]),
+        .i_next_base       (base),
+        .i_next_min_on     (i_cfg.min_on),
         .i_next_on         (next_on),
         .i_next_on_carry   (next_on_carry),
         .i_next_short      (next_short),
@@ -491,6 +524,8 @@ module mrm_dpwm
         .o_pwm             (o_pwm[p]),
         .o_period_start    (o_period_start[p]),
         .o_truncated       (o_truncated[p]),
+        .o_output_skip     (o_output_skip[p]),
+        .o_dcm             (dcm[p]),
         .o_dp              (chan_dp[p])
     );
   end
@@ -532,6 +567,19 @@ module mrm_dpwm
     a_integrate_closed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         integrate[p] |-> switch_r[p] && (i_loop_state == LOOP_CLOSED) && !i_fast && !i_ramp[p]);
+  end
+
+  // Output rule only under diode emulation after the open ramp
+  a_output_skip_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |o_output_skip |-> $past(
+      skip_mode && i_ss_skip && ((i_loop_state == LOOP_SS_CLOSED) || (i_loop_state == LOOP_CLOSED))
+  ));
+
+  for (genvar p = 0; p < NPH; p++) begin : g_rule_check
+    a_output_skip_dcm :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_output_skip[p] |-> $past(
+        !i_ramp_in[p] && others_dcm[p]
+    ));
   end
 
   for (genvar j = 1; j < NPH; j++) begin : g_offset_check

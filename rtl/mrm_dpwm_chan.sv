@@ -11,7 +11,9 @@ module mrm_dpwm_chan
     input  logic    [MINT_W-1:0] i_min_on,
     input  logic    [MINT_W-1:0] i_min_off,
     input  logic                 i_skip_mode,
-    input  logic                 i_ss_skip,
+    input  logic                 i_open_skip,
+    input  logic                 i_rule_armed,
+    input  logic                 i_rail_off,
     input  logic                 i_fast,
     // Master period
     input  logic                 i_member,
@@ -20,6 +22,8 @@ module mrm_dpwm_chan
     input  logic                 i_next_load,
     input  duty_t                i_next_dp,
     input  duty_t                i_next_frac,
+    input  period_t              i_next_base,
+    input  logic    [MINT_W-1:0] i_next_min_on,
     input  period_t              i_next_on,
     input  period_t              i_next_on_carry,
     input  logic                 i_next_short,
@@ -34,6 +38,8 @@ module mrm_dpwm_chan
     output pwm_e                 o_pwm,
     output logic                 o_period_start,
     output logic                 o_truncated,
+    output logic                 o_output_skip,
+    output logic                 o_dcm,
     output duty_t                o_dp
 );
 
@@ -69,9 +75,18 @@ module mrm_dpwm_chan
   logic                    start_r;
   logic                    truncated_r;
   logic                    truncated_nxt;
+  logic    [   MINT_W-1:0] short_carry_r;
+  logic    [   MINT_W-1:0] short_carry_nxt;
+  logic                    output_skip_r;
+  logic                    dcm_r;
+  logic                    dcm_nxt;
+  logic                    carried_r;
+  logic                    carried_nxt;
 
   duty_t                   next_dp_r;
   duty_t                   next_frac_r;
+  period_t                 next_base_r;
+  logic    [   MINT_W-1:0] next_min_on_r;
   period_t                 next_on_r;
   period_t                 next_on_carry_r;
   logic                    next_short_r;
@@ -94,16 +109,54 @@ module mrm_dpwm_chan
   // ---------------------------------------------------------------------------
   // On-count with first-order dither
   // ---------------------------------------------------------------------------
-  logic    carry;
-  duty_t   acc_sum;
-  period_t on_pick;
-  logic    short_pick;
-  logic    skip_pick;
+  logic                 carry;
+  duty_t                acc_sum;
+  period_t              on_pick;
+  logic                 short_pick;
+  logic                 is_tri;
+  logic                 rule_skip;
+  logic    [MINT_W-1:0] short_on;
+  logic    [  MINT_W:0] short_sum;
+  logic                 short_fire;
+  logic                 short_hold;
+  logic                 skip_pick;
+  logic    [MINT_W-1:0] carry_pick;
+  logic                 carry_clear;
 
   assign {carry, acc_sum} = {1'b0, dither_acc_r} + {1'b0, next_frac_r};
   assign on_pick          = carry ? next_on_carry_r : next_on_r;
   assign short_pick       = carry ? next_short_carry_r : next_short_r;
-  assign skip_pick        = i_ss_skip || i_oc_hold || (short_pick && i_skip_mode);
+
+  // ---------------------------------------------------------------------------
+  // Light-load pulses
+  // ---------------------------------------------------------------------------
+  // A short on-count is below MIN_ON, which is at most 255, so its low bits
+  // are the whole count.
+  assign is_tri           = (pwm_r == PWM_TRI);
+  assign rule_skip        = i_rule_armed && is_tri;
+  assign short_on         = MINT_W'(next_base_r + period_t'(carry));
+  assign short_sum        = {1'b0, short_carry_r} + {1'b0, short_on};
+  assign short_fire       = short_sum >= {1'b0, next_min_on_r};
+  assign short_hold       = i_skip_mode && short_pick;
+
+  // Order within one period start
+  always_comb begin
+    skip_pick  = 1'b0;
+    carry_pick = short_carry_r;
+    if (i_oc_hold || i_open_skip) begin
+      skip_pick = 1'b1;
+    end else if (rule_skip) begin
+      skip_pick  = 1'b1;
+      carry_pick = '0;
+    end else if (short_hold && short_fire) begin
+      carry_pick = MINT_W'(short_sum - {1'b0, next_min_on_r});
+    end else if (short_hold) begin
+      skip_pick  = 1'b1;
+      carry_pick = MINT_W'(short_sum);
+    end
+  end
+
+  assign carry_clear = !i_skip_mode || i_rail_off || !i_member;
 
   // ---------------------------------------------------------------------------
   // Next state
@@ -116,26 +169,38 @@ module mrm_dpwm_chan
   pwm_e off_level;
 
   always_comb begin
-    elapsed_nxt    = (elapsed_r == '1) ? elapsed_r : elapsed_r + 1'b1;
-    on_count_nxt   = on_count_r;
-    dp_nxt         = dp_r;
-    dither_acc_nxt = i_member ? dither_acc_r : '0;
-    skip_nxt       = skip_r;
-    pulse_over_nxt = pulse_over_r;
-    oc_period_nxt  = oc_period_r;
+    elapsed_nxt     = (elapsed_r == '1) ? elapsed_r : elapsed_r + 1'b1;
+    on_count_nxt    = on_count_r;
+    dp_nxt          = dp_r;
+    dither_acc_nxt  = i_member ? dither_acc_r : '0;
+    short_carry_nxt = short_carry_r;
+    dcm_nxt         = dcm_r;
+    carried_nxt     = carried_r;
+    skip_nxt        = skip_r;
+    pulse_over_nxt  = pulse_over_r;
+    oc_period_nxt   = oc_period_r;
     // A zero cross counts from the first cycle after a pulse, inside MIN_OFF too
-    zc_wait_nxt    = is_high || (zc_wait_r && !i_zc);
+    zc_wait_nxt     = is_high || (zc_wait_r && !i_zc);
 
     // Period bookkeeping
     if (start_go) begin
-      elapsed_nxt    = '0;
-      on_count_nxt   = skip_pick ? '0 : on_pick;
-      dp_nxt         = next_dp_r;
-      dither_acc_nxt = acc_sum;
-      skip_nxt       = skip_pick;
-      pulse_over_nxt = 1'b0;
-      oc_period_nxt  = i_oc_hold;
-      zc_wait_nxt    = 1'b0;
+      elapsed_nxt     = '0;
+      on_count_nxt    = skip_pick ? '0 : on_pick;
+      dp_nxt          = next_dp_r;
+      dither_acc_nxt  = acc_sum;
+      skip_nxt        = skip_pick;
+      pulse_over_nxt  = 1'b0;
+      oc_period_nxt   = i_oc_hold;
+      zc_wait_nxt     = 1'b0;
+      short_carry_nxt = carry_pick;
+      dcm_nxt         = is_tri;
+      carried_nxt     = short_hold && !skip_pick;
+    end
+    if (carry_clear) begin
+      short_carry_nxt = '0;
+    end
+    if (!i_member) begin
+      dcm_nxt = 1'b0;
     end
 
     // After a withdrawn drive the phase stays TRI until it starts or is driven
@@ -212,30 +277,42 @@ module mrm_dpwm_chan
       zc_wait_r          <= 1'b0;
       start_r            <= 1'b0;
       truncated_r        <= 1'b0;
+      short_carry_r      <= '0;
+      output_skip_r      <= 1'b0;
+      dcm_r              <= 1'b0;
+      carried_r          <= 1'b0;
       next_dp_r          <= '0;
       next_frac_r        <= '0;
+      next_base_r        <= '0;
+      next_min_on_r      <= '0;
       next_on_r          <= '0;
       next_on_carry_r    <= '0;
       next_short_r       <= 1'b0;
       next_short_carry_r <= 1'b0;
     end else begin
-      pwm_r        <= pwm_nxt;
-      high_count_r <= high_count_nxt;
-      low_count_r  <= low_count_nxt;
-      elapsed_r    <= elapsed_nxt;
-      on_count_r   <= on_count_nxt;
-      dp_r         <= dp_nxt;
-      dither_acc_r <= dither_acc_nxt;
-      skip_r       <= skip_nxt;
-      active_r     <= active_nxt;
-      pulse_over_r <= pulse_over_nxt;
-      oc_period_r  <= oc_period_nxt;
-      zc_wait_r    <= zc_wait_nxt;
-      start_r      <= start_go;
-      truncated_r  <= truncated_nxt;
+      pwm_r         <= pwm_nxt;
+      high_count_r  <= high_count_nxt;
+      low_count_r   <= low_count_nxt;
+      elapsed_r     <= elapsed_nxt;
+      on_count_r    <= on_count_nxt;
+      dp_r          <= dp_nxt;
+      dither_acc_r  <= dither_acc_nxt;
+      skip_r        <= skip_nxt;
+      active_r      <= active_nxt;
+      pulse_over_r  <= pulse_over_nxt;
+      oc_period_r   <= oc_period_nxt;
+      zc_wait_r     <= zc_wait_nxt;
+      start_r       <= start_go;
+      truncated_r   <= truncated_nxt;
+      short_carry_r <= short_carry_nxt;
+      output_skip_r <= start_go && !i_oc_hold && !i_open_skip && rule_skip;
+      dcm_r         <= dcm_nxt;
+      carried_r     <= carried_nxt;
       if (i_next_load) begin
         next_dp_r          <= i_next_dp;
         next_frac_r        <= i_next_frac;
+        next_base_r        <= i_next_base;
+        next_min_on_r      <= i_next_min_on;
         next_on_r          <= i_next_on;
         next_on_carry_r    <= i_next_on_carry;
         next_short_r       <= i_next_short;
@@ -247,6 +324,8 @@ module mrm_dpwm_chan
   assign o_pwm          = pwm_r;
   assign o_period_start = start_r;
   assign o_truncated    = truncated_r;
+  assign o_output_skip  = output_skip_r;
+  assign o_dcm          = dcm_r;
   assign o_dp           = dp_r;
 
   // ---------------------------------------------------------------------------
@@ -283,6 +362,49 @@ module mrm_dpwm_chan
   a_no_high_after_oc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !is_high && oc_period_r && !start_go |=> (pwm_r != PWM_HIGH));
+
+  // Short-pulse carry
+  a_carry_pulse_min :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_go && short_hold && !skip_pick |-> (on_pick <= period_t'(next_min_on_r)));
+
+  a_carry_pulse_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      is_high && carried_r && !i_fast && (high_count_r >= i_min_on) &&
+      ({1'b0, elapsed_r} + 1'b1 >= (ELAPSED_W + 1)'(on_count_r)) |=> !is_high);
+
+  a_carry_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) carry_clear |=> (short_carry_r == '0));
+
+  a_carry_rule_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_go && !i_oc_hold && !i_open_skip && rule_skip |=> (short_carry_r == '0));
+
+  a_carry_below_min :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_go && short_hold && skip_pick && !i_oc_hold && !i_open_skip && !rule_skip &&
+      !carry_clear |=> (short_carry_r < $past(
+      next_min_on_r
+  )));
+
+  a_carry_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) short_carry_r != '1);
+
+  a_carry_off_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !start_go && !carry_clear |=> $stable(
+      short_carry_r
+  ));
+
+  // Output rule
+  a_rule_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_output_skip |-> o_period_start);
+
+  a_rule_needs_tri :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_go && !i_oc_hold && !i_open_skip && i_rule_armed && !is_tri |=> !o_output_skip);
+
+  a_dcm_member :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_member |=> !dcm_r);
 `endif
 
 endmodule

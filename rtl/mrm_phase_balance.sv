@@ -14,6 +14,7 @@ module mrm_phase_balance
     input  logic   [NPH-1:0] i_on,
     input  logic   [NPH-1:0] i_ramp,
     input  logic   [NPH-1:0] i_truncated,
+    input  logic   [NPH-1:0] i_output_skip,
     input  logic             i_share_valid,
     input  share_t           i_share,
     input  ical_t  [NPH-1:0] i_avg,
@@ -113,7 +114,8 @@ module mrm_phase_balance
   logic signed [  PROD_W-1:0] mean_round;
 
   assign start     = i_share_valid && !busy_r;
-  assign trunc_now = trunc_seen_r | i_truncated;
+  // A period skipped by the output rule holds the phase like a truncation
+  assign trunc_now = trunc_seen_r | i_truncated | i_output_skip;
 
   // ---------------------------------------------------------------------------
   // Step decode
@@ -322,6 +324,9 @@ module mrm_phase_balance
     ) >= -$signed(
         {1'b0, $past(i_lim)}
     ));
+    a_skip_holds :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        start && i_output_skip[p] |=> !integ_r[p]);
     a_idle_zero :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !busy_r && !i_on[p] && !i_ramp[p] |=> busy_r || (tacc_r[p] == '0 && trim_r[p] == '0));

@@ -26,6 +26,7 @@ module mrm_phase_mgr
     input  share_t                                     i_share,
     // DPWM
     input  logic        [     NPH-1:0]                 i_period_start,
+    input  logic        [     NPH-1:0]                 i_output_skip,
     // Hint scheduler, per rank
     input  logic        [     NPH-1:0]                 i_prearm,
     input  logic        [     NPH-1:0]                 i_hold,
@@ -190,6 +191,7 @@ module mrm_phase_mgr
       .i_on         (phase_on),
       .i_ramp       (phase_ramp),
       .i_truncated  (i_truncated),
+      .i_output_skip(i_output_skip),
       .i_share_valid(i_share_valid),
       .i_share      (i_share),
       .i_avg        (i_avg),

@@ -191,6 +191,8 @@ module mrm_top
   // DPWM
   logic [NPH-1:0]                 period_start;
   logic [NPH-1:0]                 truncated;
+  logic [NPH-1:0]                 output_skip;
+  logic [NPH-1:0]                 ramp_in;
   logic                           wrap;
 
   // Protection
@@ -445,6 +447,7 @@ module mrm_top
       .i_share_valid     (share_valid),
       .i_share           (share),
       .i_period_start    (period_start),
+      .i_output_skip     (output_skip),
       .i_prearm          (prearm),
       .i_hold            (hold),
       .o_phase_en        (o_phase_en),
@@ -473,6 +476,12 @@ module mrm_top
   // ---------------------------------------------------------------------------
   // DPWM
   // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int p = 0; p < NPH; p++) begin
+      ramp_in[p] = phase_state[p] == 3'(PH_RAMP_IN);
+    end
+  end
+
   mrm_dpwm u_dpwm (
       .i_clk         (i_clk),
       .i_rst_n       (rst_n),
@@ -487,6 +496,7 @@ module mrm_top
       .i_n_switching (n_switching),
       .i_trim        (trim),
       .i_ramp        (ramp),
+      .i_ramp_in     (ramp_in),
       .i_drive_ok    (drive_ok),
       .i_truncate    (truncate),
       .i_oc_hold     (oc_hold),
@@ -495,6 +505,7 @@ module mrm_top
       .o_pwm         (o_pwm),
       .o_period_start(period_start),
       .o_truncated   (truncated),
+      .o_output_skip (output_skip),
       .o_wrap        (wrap)
   );
 

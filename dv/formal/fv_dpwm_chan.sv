@@ -10,13 +10,17 @@ module fv_dpwm_chan
     input logic    [MINT_W-1:0] i_min_on,
     input logic    [MINT_W-1:0] i_min_off,
     input logic                 i_skip_mode,
-    input logic                 i_ss_skip,
+    input logic                 i_open_skip,
+    input logic                 i_rule_armed,
+    input logic                 i_rail_off,
     input logic                 i_fast,
     input logic                 i_member,
     input logic                 i_start_hit,
     input logic                 i_next_load,
     input duty_t                i_next_dp,
     input duty_t                i_next_frac,
+    input period_t              i_next_base,
+    input logic    [MINT_W-1:0] i_next_min_on,
     input period_t              i_next_on,
     input period_t              i_next_on_carry,
     input logic                 i_next_short,
@@ -34,6 +38,8 @@ module fv_dpwm_chan
   pwm_e pwm;
   logic period_start;
   logic truncated;
+  logic output_skip;
+  logic dcm;
 
   mrm_dpwm_chan u_dut (
       .i_clk             (i_clk),
@@ -41,13 +47,17 @@ module fv_dpwm_chan
       .i_min_on          (i_min_on),
       .i_min_off         (i_min_off),
       .i_skip_mode       (i_skip_mode),
-      .i_ss_skip         (i_ss_skip),
+      .i_open_skip       (i_open_skip),
+      .i_rule_armed      (i_rule_armed),
+      .i_rail_off        (i_rail_off),
       .i_fast            (i_fast),
       .i_member          (i_member),
       .i_start_hit       (i_start_hit),
       .i_next_load       (i_next_load),
       .i_next_dp         (i_next_dp),
       .i_next_frac       (i_next_frac),
+      .i_next_base       (i_next_base),
+      .i_next_min_on     (i_next_min_on),
       .i_next_on         (i_next_on),
       .i_next_on_carry   (i_next_on_carry),
       .i_next_short      (i_next_short),
@@ -59,7 +69,9 @@ module fv_dpwm_chan
       .i_zc              (i_zc),
       .o_pwm             (pwm),
       .o_period_start    (period_start),
-      .o_truncated       (truncated)
+      .o_truncated       (truncated),
+      .o_output_skip     (output_skip),
+      .o_dcm             (dcm)
   );
 
   // ---------------------------------------------------------------------------

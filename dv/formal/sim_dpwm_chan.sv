@@ -14,7 +14,9 @@ module sim_dpwm_chan;
   logic                 clk;
   logic                 rst_n;
   logic                 skip_mode;
-  logic                 ss_skip;
+  logic                 open_skip;
+  logic                 rule_armed;
+  logic                 rail_off;
   logic                 fast;
   logic                 member;
   logic                 start_hit;
@@ -44,13 +46,17 @@ module sim_dpwm_chan;
         .i_min_on          (min_on[s]),
         .i_min_off         (min_off[s]),
         .i_skip_mode       (skip_mode),
-        .i_ss_skip         (ss_skip),
+        .i_open_skip       (open_skip),
+        .i_rule_armed      (rule_armed),
+        .i_rail_off        (rail_off),
         .i_fast            (fast),
         .i_member          (member),
         .i_start_hit       (start_hit),
         .i_next_load       (next_load),
         .i_next_dp         (next_dp),
         .i_next_frac       (next_frac),
+        .i_next_base       (next_on),
+        .i_next_min_on     (min_on[s]),
         .i_next_on         (next_on),
         .i_next_on_carry   (next_on_carry),
         .i_next_short      (next_on < period_t'(min_on[s])),
@@ -81,7 +87,8 @@ module sim_dpwm_chan;
     min_off[0] = MINT_W'(1 + $urandom % 3);
     min_on[1] = 8'd11;
     min_off[1] = 8'd18;
-    {skip_mode, ss_skip, fast, start_hit, next_load, truncate, oc_hold, force_low, zc} = '0;
+    {skip_mode, open_skip, rule_armed, rail_off, fast, start_hit, next_load, truncate, oc_hold,
+     force_low, zc} = '0;
     member = 1'b1;
     drive_ok = 1'b1;
     next_dp = '0;
@@ -107,7 +114,9 @@ module sim_dpwm_chan;
         next_frac     = duty_t'($urandom);
       end
       skip_mode = flip(skip_mode, 400);
-      ss_skip   = flip(ss_skip, ss_skip ? 20 : 2000);
+      open_skip  = flip(open_skip, open_skip ? 20 : 2000);
+      rule_armed = flip(rule_armed, rule_armed ? 20 : 1000);
+      rail_off   = flip(rail_off, rail_off ? 50 : 5000);
       fast      = flip(fast, fast ? 30 : 300);
       member    = flip(member, member ? 3000 : 100);
       drive_ok  = flip(drive_ok, drive_ok ? 1500 : 10);
