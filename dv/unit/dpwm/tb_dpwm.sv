@@ -49,6 +49,9 @@ module tb_dpwm;
     E_EARLY_TRI,
     E_FAST_RISE,
     E_BIAS,
+    E_CARRY,
+    E_OUTPUT_SKIP,
+    E_CHARGE,
     E_N
   } check_e;
 
@@ -77,6 +80,17 @@ module tb_dpwm;
     C_BIAS,
     C_BIAS_RUN,
     C_BIAS_WAIT,
+    C_CARRY_ADD,
+    C_CARRY_FIRE,
+    C_CARRY_CLEAR_RELEASE,
+    C_CARRY_CLEAR_OFF,
+    C_CARRY_CLEAR_MEMBER,
+    C_RULE_SKIP,
+    C_RULE_OVER_CARRY,
+    C_RULE_OVER_PULSE,
+    C_RULE_BLOCKED_CCM,
+    C_RULE_RAMP_IN,
+    C_OPEN_HOLDS_CARRY,
     C_N
   } cover_e;
 
@@ -103,7 +117,10 @@ module tb_dpwm;
       "skip-mode low",
       "early tri",
       "fast rise",
-      "slot bias"
+      "slot bias",
+      "short-pulse carry",
+      "output-rule skip",
+      "charge sweep"
   };
 
   string cover_name[C_N] = '{
@@ -130,7 +147,18 @@ module tb_dpwm;
       "forced low",
       "bias corrections",
       "bias integrations",
-      "bias waits for a start"
+      "bias waits for a start",
+      "carry collects",
+      "carry fires MIN_ON",
+      "carry cleared at release",
+      "carry cleared with the loop off",
+      "carry cleared outside the set",
+      "output-rule skips",
+      "output rule over a due carry",
+      "output rule over a full pulse",
+      "output rule off in conduction",
+      "output rule exempt in RAMP_IN",
+      "open-ramp skip holds the carry"
   };
 
   int err_count[E_N];
@@ -155,6 +183,7 @@ module tb_dpwm;
   logic [PH_CNT_W-1:0] n_switching;
   trim_t [NPH-1:0] trim;
   logic [NPH-1:0] ramp;
+  logic [NPH-1:0] ramp_in;
   logic [NPH-1:0] drive_ok;
   logic [NPH-1:0] truncate;
   logic [NPH-1:0] oc_hold;
@@ -163,6 +192,7 @@ module tb_dpwm;
   pwm_e [NPH-1:0] pwm;
   logic [NPH-1:0] period_start;
   logic [NPH-1:0] truncated;
+  logic [NPH-1:0] output_skip;
   logic wrap;
 
   // The clock stops after the summary, so that it is the last line printed
@@ -186,6 +216,7 @@ module tb_dpwm;
       .i_n_switching (n_switching),
       .i_trim        (trim),
       .i_ramp        (ramp),
+      .i_ramp_in     (ramp_in),
       .i_drive_ok    (drive_ok),
       .i_truncate    (truncate),
       .i_oc_hold     (oc_hold),
@@ -194,20 +225,23 @@ module tb_dpwm;
       .o_pwm         (pwm),
       .o_period_start(period_start),
       .o_truncated   (truncated),
+      .o_output_skip (output_skip),
       .o_wrap        (wrap)
   );
 
   // Internal registers of each channel
-  duty_t   tap_dp  [NPH];
-  period_t tap_on  [NPH];
-  duty_t   tap_acc [NPH];
-  logic    tap_skip[NPH];
+  duty_t                tap_dp   [NPH];
+  period_t              tap_on   [NPH];
+  duty_t                tap_acc  [NPH];
+  logic                 tap_skip [NPH];
+  logic    [MINT_W-1:0] tap_carry[NPH];
 
   for (genvar p = 0; p < NPH; p++) begin : g_tap
-    assign tap_dp[p]   = dut.g_chan[p].u_chan.dp_r;
-    assign tap_on[p]   = dut.g_chan[p].u_chan.on_count_r;
-    assign tap_acc[p]  = dut.g_chan[p].u_chan.dither_acc_r;
-    assign tap_skip[p] = dut.g_chan[p].u_chan.skip_r;
+    assign tap_dp[p]    = dut.g_chan[p].u_chan.dp_r;
+    assign tap_on[p]    = dut.g_chan[p].u_chan.on_count_r;
+    assign tap_acc[p]   = dut.g_chan[p].u_chan.dither_acc_r;
+    assign tap_skip[p]  = dut.g_chan[p].u_chan.skip_r;
+    assign tap_carry[p] = dut.g_chan[p].u_chan.short_carry_r;
   end
 
   // ---------------------------------------------------------------------------
@@ -264,58 +298,66 @@ module tb_dpwm;
   // ---------------------------------------------------------------------------
   // Inputs of the previous cycle, as the design sampled them
   // ---------------------------------------------------------------------------
-  logic                               q_rst_n;
-  cfg_t                               q_cfg;
-  logic                               q_duty_valid;
-  duty_t                              q_duty;
-  logic                               q_fast;
-  logic                               q_ss_skip;
-  logic                               q_skip_mode;
-  logic  [     NPH-1:0]               q_switching;
-  logic  [     NPH-1:0][PH_IDX_W-1:0] q_slot;
-  logic  [PH_CNT_W-1:0]               q_n_switching;
-  logic  [     NPH-1:0]               q_drive_ok;
-  logic  [     NPH-1:0]               q_truncate;
-  logic  [     NPH-1:0]               q_oc_hold;
-  logic  [     NPH-1:0]               q_force_low;
-  logic  [     NPH-1:0]               q_zc;
+  logic                                     q_rst_n;
+  cfg_t                                     q_cfg;
+  logic                                     q_duty_valid;
+  duty_t                                    q_duty;
+  logic                                     q_fast;
+  logic                                     q_ss_skip;
+  logic                                     q_skip_mode;
+  loop_state_e                              q_loop_state;
+  logic        [     NPH-1:0]               q_ramp_in;
+  logic        [     NPH-1:0]               q_switching;
+  logic        [     NPH-1:0][PH_IDX_W-1:0] q_slot;
+  logic        [PH_CNT_W-1:0]               q_n_switching;
+  logic        [     NPH-1:0]               q_drive_ok;
+  logic        [     NPH-1:0]               q_truncate;
+  logic        [     NPH-1:0]               q_oc_hold;
+  logic        [     NPH-1:0]               q_force_low;
+  logic        [     NPH-1:0]               q_zc;
 
   // ---------------------------------------------------------------------------
   // Reference state
   // ---------------------------------------------------------------------------
-  int                                 m_cnt;
-  int                                 m_per;
-  int                                 m_per_next;
-  int                                 m_n;
-  logic  [     NPH-1:0]               m_member;
-  int                                 m_slot        [ NPH];
-  int                                 m_dreg;
-  int                                 cand          [HIST] [NPH];
+  int                                       m_cnt;
+  int                                       m_per;
+  int                                       m_per_next;
+  int                                       m_n;
+  logic        [     NPH-1:0]               m_member;
+  int                                       m_slot        [ NPH];
+  int                                       m_dreg;
+  int                                       cand          [HIST] [NPH];
 
-  pwm_e                               m_out         [ NPH];
-  int                                 m_hrun        [ NPH];
-  int                                 m_lrun        [ NPH];
-  int                                 m_start_at    [ NPH];
-  int                                 m_on          [ NPH];
-  logic                               m_over        [ NPH];
-  logic                               m_oc          [ NPH];
-  logic                               m_zcw         [ NPH];
-  logic                               m_active      [ NPH];
-  int                                 m_acc         [ NPH];
+  pwm_e                                     m_out         [ NPH];
+  int                                       m_hrun        [ NPH];
+  int                                       m_lrun        [ NPH];
+  int                                       m_start_at    [ NPH];
+  int                                       m_on          [ NPH];
+  logic                                     m_over        [ NPH];
+  logic                                     m_oc          [ NPH];
+  logic                                     m_zcw         [ NPH];
+  logic                                     m_active      [ NPH];
+  int                                       m_acc         [ NPH];
+  int                                       m_carry       [ NPH];
+  int                                       m_carry_pre   [ NPH];
+  int                                       m_raw         [ NPH];
+  logic                                     m_dcm         [ NPH];
+  logic                                     m_dcm_now     [ NPH];
+  logic                                     m_member_now  [ NPH];
 
   // Observed waveform
-  pwm_e                               o_prev        [ NPH];
-  int                                 o_hrun        [ NPH];
-  int                                 o_lrun        [ NPH];
-  int                                 o_start_at    [ NPH];
-  int                                 o_on          [ NPH];
-  logic                               o_oc_block    [ NPH];
-  logic                               o_zc_seen     [ NPH];
-  logic                               o_forced      [ NPH];
-  logic                               o_pulse       [ NPH];
-  logic                               o_clean       [ NPH];
-  logic                               o_span        [ NPH];
-  int                                 o_end_at      [ NPH];
+  pwm_e                                     o_prev        [ NPH];
+  int                                       o_hrun        [ NPH];
+  int                                       o_lrun        [ NPH];
+  int                                       o_start_at    [ NPH];
+  int                                       o_on          [ NPH];
+  logic                                     o_oc_block    [ NPH];
+  logic                                     o_zc_seen     [ NPH];
+  logic                                     o_forced      [ NPH];
+  logic                                     o_pulse       [ NPH];
+  logic                                     o_clean       [ NPH];
+  logic                                     o_span        [ NPH];
+  int                                       o_end_at      [ NPH];
 
   task automatic model_reset();
     m_cnt      = 0;
@@ -336,6 +378,8 @@ module tb_dpwm;
       m_zcw[p]      = 1'b0;
       m_active[p]   = 1'b0;
       m_acc[p]      = 0;
+      m_carry[p]    = 0;
+      m_dcm[p]      = 1'b0;
       o_prev[p]     = PWM_TRI;
       o_hrun[p]     = 0;
       o_lrun[p]     = LONG_AGO;
@@ -383,8 +427,24 @@ module tb_dpwm;
     end
   endtask
 
+  // Output rule for a start of phase p, from the flags held at the decision
+  function automatic bit rule_armed_ref(int p);
+    bit others;
+    others = 1'b1;
+    for (int q = 0; q < NPH; q++) begin
+      if ((q != p) && m_member_now[q] && !m_dcm_now[q]) others = 1'b0;
+    end
+    if (q_ss_skip && q_skip_mode && (q_loop_state inside {LOOP_SS_CLOSED, LOOP_CLOSED})) begin
+      if (!others) cover_count[C_RULE_BLOCKED_CCM]++;
+      else if (q_ramp_in[p]) cover_count[C_RULE_RAMP_IN]++;
+    end
+    return q_ss_skip && q_skip_mode && (q_loop_state inside {LOOP_SS_CLOSED, LOOP_CLOSED}) &&
+        !q_ramp_in[p] && others;
+  endfunction
+
   // On-count of a period start, from the Dp the design used
-  task automatic start_period(int p, output int on_exp, output logic skip_exp);
+  task automatic start_period(int p, output int on_exp, output logic skip_exp,
+                              output logic rule_exp);
     int dp;
     int prod;
     int base;
@@ -393,7 +453,10 @@ module tb_dpwm;
     int carry;
     int on_raw;
     int on_lim;
+    int min_on;
     bit short_on;
+    bit open_skip;
+    bit due;
     bit seen;
     dp   = int'(tap_dp[p]);
     seen = 1'b0;
@@ -406,23 +469,51 @@ module tb_dpwm;
     if (dp == 0) cover_count[C_CLAMP_LOW]++;
     if (dp == 65535) cover_count[C_CLAMP_HIGH]++;
 
-    prod     = dp * m_per;
-    base     = prod >> 16;
-    frac     = prod & 32'hFFFF;
-    sum      = m_acc[p] + frac;
-    carry    = sum >> 16;
-    m_acc[p] = sum & 32'hFFFF;
-    on_raw   = base + carry;
-    short_on = on_raw < int'(q_cfg.min_on);
-    on_lim   = short_on ? int'(q_cfg.min_on) : on_raw;
-    on_lim   = min_int(on_lim, m_per - int'(q_cfg.min_off));
-    skip_exp = q_ss_skip || q_oc_hold[p] || (short_on && q_skip_mode);
-    on_exp   = skip_exp ? 0 : on_lim;
+    prod      = dp * m_per;
+    base      = prod >> 16;
+    frac      = prod & 32'hFFFF;
+    sum       = m_acc[p] + frac;
+    carry     = sum >> 16;
+    m_acc[p]  = sum & 32'hFFFF;
+    on_raw    = base + carry;
+    min_on    = int'(q_cfg.min_on);
+    short_on  = on_raw < min_on;
+    on_lim    = short_on ? min_on : on_raw;
+    on_lim    = min_int(on_lim, m_per - int'(q_cfg.min_off));
+    m_raw[p]  = on_raw;
+
+    // Skip reasons in order, then the short-pulse carry
+    open_skip = q_ss_skip && (q_loop_state == LOOP_SS);
+    due       = short_on && q_skip_mode && (m_carry[p] + on_raw >= min_on);
+    rule_exp  = 1'b0;
+    if (q_oc_hold[p] || open_skip) begin
+      skip_exp = 1'b1;
+      if (open_skip && !q_oc_hold[p] && (m_carry[p] != 0)) cover_count[C_OPEN_HOLDS_CARRY]++;
+    end else if (rule_armed_ref(p) && (m_out[p] == PWM_TRI)) begin
+      skip_exp   = 1'b1;
+      rule_exp   = 1'b1;
+      m_carry[p] = 0;
+      cover_count[C_RULE_SKIP]++;
+      if (due) cover_count[C_RULE_OVER_CARRY]++;
+      if (!short_on) cover_count[C_RULE_OVER_PULSE]++;
+    end else if (short_on && q_skip_mode) begin
+      skip_exp = !due;
+      if (due) begin
+        m_carry[p] = m_carry[p] + on_raw - min_on;
+        cover_count[C_CARRY_FIRE]++;
+      end else begin
+        m_carry[p] = m_carry[p] + on_raw;
+        if (on_raw != 0) cover_count[C_CARRY_ADD]++;
+        cover_count[C_SKIP_SHORT]++;
+      end
+    end else begin
+      skip_exp = 1'b0;
+    end
+    on_exp = skip_exp ? 0 : on_lim;
     if (carry != 0) cover_count[C_CARRY]++;
-    if (!skip_exp && short_on) cover_count[C_RAISE]++;
+    if (!skip_exp && short_on && !q_skip_mode) cover_count[C_RAISE]++;
     if (!skip_exp && (on_lim < on_raw)) cover_count[C_CAP]++;
-    if (short_on && q_skip_mode && !q_ss_skip && !q_oc_hold[p]) cover_count[C_SKIP_SHORT]++;
-    if (q_ss_skip) cover_count[C_SKIP_SS]++;
+    if (q_ss_skip && (q_loop_state == LOOP_SS)) cover_count[C_SKIP_SS]++;
     if (q_oc_hold[p]) cover_count[C_SKIP_OC]++;
 
     if (tap_on[p] != period_t'(on_exp))
@@ -442,6 +533,7 @@ module tb_dpwm;
     logic hit;
     int   on_exp;
     logic skip_exp;
+    logic rule_exp;
     logic was_high;
     logic normal;
     logic fast_ok;
@@ -466,10 +558,13 @@ module tb_dpwm;
             ((cyc - m_start_at[p]) >= m_on[p] + min_off);
     if (hit && q_drive_ok[p] && !start) cover_count[C_WAIT]++;
 
-    zc_wait_next = was_high || (m_zcw[p] && !q_zc[p]);
-    trunc_exp    = 1'b0;
+    zc_wait_next   = was_high || (m_zcw[p] && !q_zc[p]);
+    trunc_exp      = 1'b0;
+    rule_exp       = 1'b0;
+    m_carry_pre[p] = m_carry[p];
     if (start) begin
-      start_period(p, on_exp, skip_exp);
+      start_period(p, on_exp, skip_exp, rule_exp);
+      m_dcm[p]      = (m_out[p] == PWM_TRI);
       trunc_exp     = q_oc_hold[p];
       m_start_at[p] = cyc;
       m_on[p]       = on_exp;
@@ -481,6 +576,15 @@ module tb_dpwm;
       m_acc[p] = 0;
     end
     active_next = q_drive_ok[p] && (m_active[p] || start || was_high);
+
+    // Carry and conduction flag clears win over a start
+    if (m_carry[p] != 0) begin
+      if (!q_skip_mode) cover_count[C_CARRY_CLEAR_RELEASE]++;
+      else if (q_loop_state == LOOP_OFF) cover_count[C_CARRY_CLEAR_OFF]++;
+      else if (!member_prev) cover_count[C_CARRY_CLEAR_MEMBER]++;
+    end
+    if (!q_skip_mode || (q_loop_state == LOOP_OFF) || !member_prev) m_carry[p] = 0;
+    if (!member_prev) m_dcm[p] = 1'b0;
 
     // Output, highest priority first
     normal      = !m_over[p] && ((cyc - m_start_at[p]) < m_on[p]);
@@ -521,6 +625,10 @@ module tb_dpwm;
            ));
     if (truncated[p] != trunc_exp)
       fail(E_TRUNC_PULSE, p, $sformatf("dut %0b, expected %0b", truncated[p], trunc_exp));
+    if (output_skip[p] != (start && rule_exp))
+      fail(E_OUTPUT_SKIP, p, $sformatf("dut %0b, expected %0b", output_skip[p], start && rule_exp));
+    if (int'(tap_carry[p]) != m_carry[p])
+      fail(E_CARRY, p, $sformatf("dut %0d, expected %0d", tap_carry[p], m_carry[p]));
 
     // Advance
     if (out == PWM_HIGH) begin
@@ -763,6 +871,94 @@ module tb_dpwm;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Duty sweep through MIN_ON
+  // ---------------------------------------------------------------------------
+  localparam int SWEEP_MAX = 64;
+
+  logic   sweep_on;
+  int     sweep_step;
+  int     sweep_len;
+  int     sweep_steps;
+  longint sw_high     [NPH];
+  longint sw_cmd      [NPH];
+  int     sw_run      [NPH];
+  int     sw_window   [NPH];
+  longint sw_volt     [NPH] [SWEEP_MAX];
+  longint sw_charge   [NPH] [SWEEP_MAX];
+  longint sw_command  [NPH] [SWEEP_MAX];
+  int     sw_pulses   [NPH] [SWEEP_MAX];
+
+  task automatic sweep_reset();
+    for (int p = 0; p < NPH; p++) begin
+      sw_high[p]   = 0;
+      sw_cmd[p]    = 0;
+      sw_run[p]    = 0;
+      sw_window[p] = 0;
+      for (int w = 0; w < SWEEP_MAX; w++) begin
+        sw_volt[p][w]    = 0;
+        sw_charge[p][w]  = 0;
+        sw_command[p][w] = 0;
+        sw_pulses[p][w]  = 0;
+      end
+    end
+  endtask
+
+  // Every pulse seen on the output, and the on-counts commanded, are booked
+  // to the window of their period start. Pulses delivered plus the carry
+  // must equal the on-counts commanded at every start.
+  task automatic sweep_account();
+    int window;
+    window = min_int(sweep_step / sweep_len, SWEEP_MAX - 1);
+    for (int p = 0; p < NPH; p++) begin
+      if ((pwm[p] != PWM_HIGH) && (sw_run[p] != 0)) begin
+        sw_volt[p][sw_window[p]] += sw_run[p];
+        sw_charge[p][sw_window[p]] += longint'(sw_run[p]) * sw_run[p];
+        sw_pulses[p][sw_window[p]]++;
+        sw_run[p] = 0;
+      end
+      if (period_start[p]) begin
+        if (sw_high[p] + m_carry_pre[p] != sw_cmd[p])
+          fail(E_CHARGE, p, $sformatf(
+               "delivered %0d plus carry %0d, commanded %0d", sw_high[p], m_carry_pre[p], sw_cmd[p]
+               ));
+        sw_cmd[p] += m_raw[p];
+        sw_window[p] = window;
+        sw_command[p][window] += m_raw[p];
+      end
+      if (pwm[p] == PWM_HIGH) begin
+        sw_high[p]++;
+        sw_run[p]++;
+      end
+    end
+  endtask
+
+  // Volt-seconds and the charge of discontinuous conduction, which grows with
+  // the square of a pulse, must both rise with the duty from one window to
+  // the next, and each window must deliver what it commanded within one carry.
+  task automatic check_sweep(int min_on);
+    for (int p = 0; p < NPH; p++) begin
+      if (!switching[p]) continue;
+      for (int w = 1; w < sweep_steps - 1; w++) begin
+        if (sw_volt[p][w] < sw_volt[p][w-1])
+          fail(E_CHARGE, p, $sformatf(
+               "window %0d volt-seconds %0d after %0d", w, sw_volt[p][w], sw_volt[p][w-1]));
+        if (sw_charge[p][w] < sw_charge[p][w-1])
+          fail(E_CHARGE, p, $sformatf(
+               "window %0d charge %0d after %0d", w, sw_charge[p][w], sw_charge[p][w-1]));
+        if ((sw_volt[p][w] - sw_command[p][w] >= min_on) ||
+            (sw_command[p][w] - sw_volt[p][w] >= min_on))
+          fail(E_CHARGE, p, $sformatf(
+               "window %0d delivered %0d, commanded %0d", w, sw_volt[p][w], sw_command[p][w]));
+      end
+    end
+    $display("  window  commanded  delivered  pulses  charge (phase 0)");
+    for (int w = 0; w < sweep_steps; w++) begin
+      $display("  %6d  %9d  %9d  %6d  %6d", w, sw_command[0][w], sw_volt[0][w], sw_pulses[0][w],
+               sw_charge[0][w]);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Checker, one step per cycle between clock edges
   // ---------------------------------------------------------------------------
   always @(negedge clk) begin
@@ -774,9 +970,14 @@ module tb_dpwm;
     end else begin
       step_master(member_prev);
       for (int p = 0; p < NPH; p++) begin
+        m_member_now[p] = member_prev[p];
+        m_dcm_now[p]    = m_dcm[p];
+      end
+      for (int p = 0; p < NPH; p++) begin
         step_phase(p, member_prev[p]);
         check_waveform(p, member_prev[p]);
       end
+      if (sweep_on) sweep_account();
       if (q_duty_valid) m_dreg = int'(q_duty);
     end
 
@@ -799,6 +1000,8 @@ module tb_dpwm;
     q_fast        = fast;
     q_ss_skip     = ss_skip;
     q_skip_mode   = cfg.skip_en || (loop_state != LOOP_CLOSED);
+    q_loop_state  = loop_state;
+    q_ramp_in     = ramp_in;
     q_switching   = switching;
     q_slot        = slot;
     q_n_switching = n_switching;
@@ -836,16 +1039,34 @@ module tb_dpwm;
   int k_ramp;
   int k_open;
   int k_lost;
+  int k_sweep;
+  int k_sweep_inc;
+  int k_states;
+  int k_ramp_in;
+  int k_zc_flip;
 
   // Duty offsets of a ripple alias at half the master period
-  int pattern         [  5] = '{33, 0, -11, 6, 39};
+  int pattern[5] = '{33, 0, -11, 6, 39};
   int pattern_step;
 
-  int drop_left       [NPH];
-  int oc_left         [NPH];
-  int force_left      [NPH];
+  int drop_left[NPH];
+  int oc_left[NPH];
+  int force_left[NPH];
   int fast_left;
   int duty_timer;
+  logic zc_quiet[NPH];
+
+  // Loop states of the output-rule scenario, the closed ones most often
+  loop_state_e rule_states[8] = '{
+      LOOP_OFF,
+      LOOP_WAIT,
+      LOOP_SS,
+      LOOP_SS_CLOSED,
+      LOOP_SS_CLOSED,
+      LOOP_CLOSED,
+      LOOP_CLOSED,
+      LOOP_CLOSED
+  };
 
   function automatic bit chance(int k);
     return $urandom_range(65535) < k;
@@ -880,6 +1101,7 @@ module tb_dpwm;
         duty = duty_t'(int'(duty) + pattern[pattern_step]);
         pattern_step = (pattern_step + 1) % 5;
       end
+      if (k_sweep != 0) duty = duty_t'((step / k_sweep) * k_sweep_inc);
       duty_timer = 35;
     end else begin
       duty_timer--;
@@ -922,12 +1144,18 @@ module tb_dpwm;
     fast = (fast_left != 0);
     if (fast_left != 0) fast_left--;
 
-    for (int p = 0; p < NPH; p++) zc[p] = chance(k_zc);
+    for (int p = 0; p < NPH; p++) begin
+      // A phase stays in conduction for short spells only
+      zc_quiet[p] = zc_quiet[p] ? !chance(8 * k_zc_flip) : chance(k_zc_flip);
+      zc[p] = !zc_quiet[p] && chance(k_zc);
+      if (chance(k_ramp_in)) ramp_in[p] = !ramp_in[p];
+    end
     if (chance(k_ss_toggle)) ss_skip = !ss_skip;
     if (chance(k_skip_toggle)) cfg.skip_en = !cfg.skip_en;
     for (int p = 0; p < NPH; p++) if (chance(k_ramp)) ramp[p] = !ramp[p];
     if (k_mode_ss != 0) loop_state = LOOP_SS;
     else if (chance(k_open)) loop_state = (loop_state == LOOP_CLOSED) ? LOOP_WAIT : LOOP_CLOSED;
+    if (chance(k_states)) loop_state = rule_states[$urandom_range(7)];
   endtask
 
   task automatic knobs_quiet();
@@ -954,6 +1182,11 @@ module tb_dpwm;
     k_ramp          = 0;
     k_open          = 0;
     k_lost          = 0;
+    k_sweep         = 0;
+    k_sweep_inc     = 0;
+    k_states        = 0;
+    k_ramp_in       = 0;
+    k_zc_flip       = 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1064,6 +1297,11 @@ module tb_dpwm;
     zc            = '0;
     trim          = '0;
     ramp          = '0;
+    ramp_in       = '0;
+    sweep_on      = (k_sweep != 0);
+    sweep_step    = 0;
+    sweep_len     = (k_sweep != 0) ? k_sweep : 1;
+    sweep_steps   = min_int(cycles / sweep_len, SWEEP_MAX);
     fast_left     = 0;
     duty_timer    = 0;
     pattern_step  = 0;
@@ -1076,7 +1314,9 @@ module tb_dpwm;
       drop_left[p]  = 0;
       oc_left[p]    = 0;
       force_left[p] = 0;
+      zc_quiet[p]   = 1'b0;
     end
+    sweep_reset();
     new_switching_set();
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -1084,12 +1324,15 @@ module tb_dpwm;
     for (int step = 0; step < cycles; step++) begin
       @(posedge clk);
       #1 drive_inputs(step);
+      sweep_step  = step;
       bias_window = (k_pattern != 0) && (step >= k_bias_warm);
     end
     repeat (2) @(posedge clk);
     if (k_pattern != 0) check_bias();
+    if (k_sweep != 0) check_sweep(min_on);
+    sweep_on = 1'b0;
 
-    errors = 0;
+    errors   = 0;
     for (int c = 0; c < E_N; c++) begin
       if (err_count[c] != 0) $display("  %s: %0d errors", check_name[c], err_count[c]);
       errors += err_count[c];
@@ -1184,6 +1427,44 @@ module tb_dpwm;
     k_mode_ss   = 1;
     run_scenario("soft-start", seed_cycles / 2, 11, 18, 1'b0, 10'd360,
                  '{C_SKIP_SS, C_SKIP_SHORT, C_ZC_TRI});
+
+    // Slow duty sweep through MIN_ON in skip mode, every phase in emulation
+    knobs_quiet();
+    k_full_set  = 1;
+    k_zc        = 3000;
+    k_sweep     = 40 * 360;
+    k_sweep_inc = 190;
+    run_scenario("light-load sweep", 32 * k_sweep, 11, 18, 1'b1, 10'd360,
+                 '{C_START, C_CARRY_ADD, C_CARRY_FIRE, C_SKIP_SHORT});
+
+    // Output rule against the carry, conduction flags, RAMP_IN and the clears
+    knobs_quiet();
+    k_set_change  = 20;
+    k_duty_max    = 6000;
+    k_duty_min    = 0;
+    k_trim        = 800;
+    k_trim_change = 200;
+    k_zc          = 3000;
+    k_zc_flip     = 30;
+    k_ss_toggle   = 300;
+    k_skip_toggle = 15;
+    k_states      = 60;
+    k_ramp_in     = 40;
+    run_scenario("output rule", 2 * seed_cycles, 14, 18, 1'b1, 10'd400,
+                 '{
+                     C_CARRY_ADD,
+                     C_CARRY_FIRE,
+                     C_CARRY_CLEAR_RELEASE,
+                     C_CARRY_CLEAR_OFF,
+                     C_CARRY_CLEAR_MEMBER,
+                     C_RULE_SKIP,
+                     C_RULE_OVER_CARRY,
+                     C_RULE_OVER_PULSE,
+                     C_RULE_BLOCKED_CCM,
+                     C_RULE_RAMP_IN,
+                     C_OPEN_HOLDS_CARRY,
+                     C_SKIP_SS
+                 });
 
     // Truncation and overcurrent skips
     knobs_quiet();
