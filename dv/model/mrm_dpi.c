@@ -214,7 +214,15 @@ void mrm_ref_comp_cfg(int duty_min, int duty_max, int ss_step, int ss_timeout, i
   cfg.slope_en   = slope_en != 0;
   cfg.fp_max_on  = fp_max_on & 0xFFFF;
   cfg.fp_holdoff = fp_holdoff & 0xFFFF;
+  cfg.settle_band  = comp()->cfg.settle_band;
+  cfg.settle_count = comp()->cfg.settle_count;
   ref_comp_cfg(comp(), &cfg);
+}
+
+void mrm_ref_comp_settle(int settle_band, int settle_count)
+{
+  comp()->cfg.settle_band  = settle_band & 0xFFF;
+  comp()->cfg.settle_count = settle_count & 0xFF;
 }
 
 int mrm_ref_comp_sample(int64_t cycle, int err_raw, int err_filt, int phases_ready, int trunc)

@@ -195,6 +195,8 @@ void ref_comp_reset(ref_comp_t *c)
   c->cfg.fp_slope   = 0xFFFF;
   c->cfg.fp_max_on  = 2;
   c->cfg.fp_holdoff = 64;
+  c->cfg.settle_band  = REF_SETTLE_BAND;
+  c->cfg.settle_count = REF_SETTLE_COUNT;
   c->ff_stale       = 1;
   c->rv_due         = -1;
   c->stop_cycle     = -1;
@@ -245,6 +247,8 @@ static void loop_clear(ref_comp_t *c)
   c->low      = 0;
   c->fp_state = REF_FP_IDLE;
   c->fp_count = 0;
+  c->settle   = 0;
+  c->raw_prev = 0;
 }
 
 // Re-initialization from update n, the integrator kept within its freeze rules
@@ -283,13 +287,19 @@ static void apply_requests(ref_comp_t *c, int reinit_allowed, int64_t e, int64_t
   if (wants_reinit && reinit_allowed) reinit(c, e, u, trunc);
 }
 
-static void fast_path(ref_comp_t *c, int64_t e)
+// The slope trigger is armed by the settle count of the previous updates, and
+// this update then counts itself in or out of the band
+static void fast_path(ref_comp_t *c, int64_t e, int64_t err_raw)
 {
   const ref_comp_cfg_t *k = &c->cfg;
+  int64_t slope = shl(c->raw_prev - err_raw, 6);
+  int     armed = c->settle >= k->settle_count;
 
+  c->out_slope = slope;
+  c->out_armed = armed;
   switch (c->fp_state) {
     case REF_FP_IDLE:
-      if (e > k->fp_entry || (k->slope_en && e - c->e1 > k->fp_slope)) {
+      if (e > k->fp_entry || (k->slope_en && armed && slope > k->fp_slope)) {
         c->fp_state = REF_FP_ACTIVE;
         c->fp_count = k->fp_max_on ? k->fp_max_on : 1;
       }
@@ -306,6 +316,13 @@ static void fast_path(ref_comp_t *c, int64_t e)
       if (c->fp_count == 0) c->fp_state = REF_FP_IDLE;
       break;
   }
+
+  if (e >= -k->settle_band && e <= k->settle_band) {
+    c->settle = min64(c->settle + 1, REF_SETTLE_MAX);
+  } else {
+    c->settle = 0;
+  }
+  c->raw_prev = err_raw;
 }
 
 // Control law, duty and clamp flags of one closed update. Outside CLOSED the
@@ -426,9 +443,9 @@ static void closed_ramp_update(ref_comp_t *c, int64_t ed, int64_t um, int trunc)
   reinit(c, e, u, trunc);
 }
 
-static void closed_update(ref_comp_t *c, int64_t e, int trunc)
+static void closed_update(ref_comp_t *c, int64_t e, int64_t err_raw, int trunc)
 {
-  fast_path(c, e);
+  fast_path(c, e, err_raw);
   law(c, e, trunc);
   if (c->bank_pending || c->commit_pending) apply_requests(c, 1, e, c->out_u, trunc);
 }
@@ -484,6 +501,8 @@ int ref_comp_sample(ref_comp_t *c, int64_t cycle, int64_t err_raw, int64_t err_f
   c->out_handover = 0;
   c->out_release  = 0;
   c->out_aborted  = 0;
+  c->out_slope    = 0;
+  c->out_armed    = 0;
   c->ss_skip      = 0;
 
   if (c->state == REF_LOOP_WAIT && phases_ready && c->ff_seen && !c->ff_stale && c->rv_ok) {
@@ -498,7 +517,7 @@ int ref_comp_sample(ref_comp_t *c, int64_t cycle, int64_t err_raw, int64_t err_f
       closed_ramp_update(c, ed, um, trunc != 0);
       break;
     case REF_LOOP_CLOSED:
-      closed_update(c, ed, trunc != 0);
+      closed_update(c, ed, err_raw, trunc != 0);
       break;
     default:
       break;
@@ -635,6 +654,9 @@ int64_t ref_comp_get(const ref_comp_t *c, const char *name, int *found)
     {"high", c->high},
     {"low", c->low},
     {"fp_state", c->fp_state},
+    {"settle", c->settle},
+    {"slope", c->out_slope},
+    {"armed", c->out_armed},
     {"rv", c->rv_due >= 0 ? c->rv_next : c->rv},
     {"rv_ok", c->rv_ok},
     {"state_i", c->integ},

@@ -66,6 +66,9 @@ enum { REF_FP_IDLE = 0, REF_FP_ACTIVE = 1, REF_FP_HOLDOFF = 2 };
 #define REF_DROOP_QUEUE   8
 #define REF_DUTY_LATENCY  18
 #define REF_RCP_DIVIDEND  INT64_C(27487790694)
+#define REF_SETTLE_BAND   256
+#define REF_SETTLE_COUNT  25
+#define REF_SETTLE_MAX    255
 
 typedef struct {
   int64_t ki, b0, b1, b2, a1, a2, g;
@@ -74,6 +77,7 @@ typedef struct {
 typedef struct {
   int64_t duty_min, duty_max, ss_step, ss_timeout, vref, period, min_on;
   int64_t fp_entry, fp_exit, fp_slope, fp_max_on, fp_holdoff;
+  int64_t settle_band, settle_count;
   int     slope_en, skip_en;
 } ref_comp_cfg_t;
 
@@ -122,6 +126,8 @@ typedef struct {
   int            low;
   int            fp_state;
   int64_t        fp_count;
+  int64_t        settle;
+  int64_t        raw_prev;
   int            ss_skip;
 
   // results of the latest update
@@ -138,6 +144,8 @@ typedef struct {
   int            out_state;
   int            out_trunc;
   int            out_fast;
+  int64_t        out_slope;
+  int            out_armed;
   int            out_reinit;
   int            out_handover;
   int            out_release;

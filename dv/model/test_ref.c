@@ -243,6 +243,8 @@ static void comp_start(ref_comp_t *c, int64_t duty_max, int64_t step)
   cfg.fp_slope   = 0xFFFF;
   cfg.fp_max_on  = 64;
   cfg.fp_holdoff = 64;
+  cfg.settle_band  = REF_SETTLE_BAND;
+  cfg.settle_count = REF_SETTLE_COUNT;
   ref_comp_cfg(c, &cfg);
 }
 
@@ -1116,6 +1118,112 @@ static void test_comp_fast_droop(void)
 }
 
 // =============================================================================
+// Compensator: slope trigger and its settle count
+// =============================================================================
+static void slope_sample(ref_comp_t *c, int64_t *t, int64_t raw, int64_t e)
+{
+  ref_comp_sample(c, *t += 24, raw, -e, 1, 0);
+}
+
+static void test_comp_slope(void)
+{
+  ref_comp_t     c;
+  ref_comp_cfg_t cfg;
+  ref_coef_t     k0 = {0, 0, 0, 0, 0, 0, 0};
+  int64_t        t = 0;
+  int            n;
+
+  comp_start(&c, 0xFFFF, 64);
+  cfg = c.cfg;
+  cfg.slope_en     = 1;
+  cfg.fp_slope     = 192;
+  cfg.fp_exit      = -32768;
+  cfg.fp_max_on    = 1;
+  cfg.fp_holdoff   = 2;
+  cfg.settle_band  = 256;
+  cfg.settle_count = 3;
+  ref_comp_cfg(&c, &cfg);
+  ref_comp_commit(&c, 0, 0, &k0);
+
+  // held at zero off the closed loop
+  comp_force(&c, REF_LOOP_SS_CLOSED, 0);
+  c.tstep = 94;
+  c.tgt   = 5000;
+  for (n = 0; n < 4; n++) ref_comp_sample(&c, t += 24, 0, -5000, 1, 0);
+  check("no count on the ramp", get(&c, "settle"), 0);
+
+  // a step before the count is full does not trip
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  c.tgt = 0;
+  slope_sample(&c, &t, 0, 0);
+  check("count starts", get(&c, "settle"), 1);
+  slope_sample(&c, &t, -4, 0);
+  check("slope in e units", get(&c, "slope"), 256);
+  check("not armed after one", get(&c, "armed"), 0);
+  check("no entry unarmed", get(&c, "fast"), 0);
+  slope_sample(&c, &t, -4, 0);
+  check("count three", get(&c, "settle"), 3);
+
+  // armed by the updates before, a steep fall trips
+  slope_sample(&c, &t, -8, 200);
+  check("armed at the count", get(&c, "armed"), 1);
+  check("slope entry", get(&c, "fast"), 1);
+  check("entry keeps counting", get(&c, "settle"), 4);
+  slope_sample(&c, &t, -8, 0);
+  check("holdoff after one", get(&c, "fp_state"), REF_FP_HOLDOFF);
+  check("holdoff keeps counting", get(&c, "settle"), 5);
+  slope_sample(&c, &t, -8, 0);
+  slope_sample(&c, &t, -8, 0);
+  check("idle again", get(&c, "fp_state"), REF_FP_IDLE);
+
+  // equal to FP_SLOPE does not trip, one code more does
+  slope_sample(&c, &t, -11, 0);
+  check("three codes is not over", get(&c, "fast"), 0);
+  slope_sample(&c, &t, -15, 0);
+  check("four codes trip", get(&c, "fast"), 1);
+  for (n = 0; n < 3; n++) slope_sample(&c, &t, -15, 0);
+  check("idle before the band cases", get(&c, "fp_state"), REF_FP_IDLE);
+
+  // an overshoot past the band disarms for SETTLE_COUNT updates
+  slope_sample(&c, &t, 8, -257);
+  check("overshoot clears", get(&c, "settle"), 0);
+  slope_sample(&c, &t, 0, -256);
+  check("lower edge counts", get(&c, "settle"), 1);
+  slope_sample(&c, &t, -8, 256);
+  check("upper edge counts", get(&c, "settle"), 2);
+  check("disarmed after overshoot", get(&c, "fast"), 0);
+  slope_sample(&c, &t, -8, 257);
+  check("low output clears", get(&c, "settle"), 0);
+
+  // e jumps inside the band with a steady raw sample: no slope
+  for (n = 0; n < 3; n++) slope_sample(&c, &t, 0, 0);
+  slope_sample(&c, &t, 0, 250);
+  check("filtered jump is no slope", get(&c, "slope"), 0);
+  check("no entry on e alone", get(&c, "fast"), 0);
+
+  // SLOPE_EN clear still counts
+  cfg.slope_en = 0;
+  ref_comp_cfg(&c, &cfg);
+  slope_sample(&c, &t, -20, 0);
+  check("slope off", get(&c, "fast"), 0);
+  check("count without SLOPE_EN", get(&c, "settle"), 5);
+  for (n = 0; n < 300; n++) slope_sample(&c, &t, 0, 0);
+  check("count saturates", get(&c, "settle"), 255);
+
+  // level trigger armed whatever the count
+  cfg.fp_entry = 1000;
+  ref_comp_cfg(&c, &cfg);
+  slope_sample(&c, &t, 0, 2000);
+  check("level entry", get(&c, "fast"), 1);
+  check("level step clears the count", get(&c, "settle"), 0);
+
+  // rail stop clears
+  for (n = 0; n < 4; n++) slope_sample(&c, &t, 0, 0);
+  ref_comp_rail(&c, t += 24, 0);
+  check("rail stop clears", get(&c, "settle"), 0);
+}
+
+// =============================================================================
 // Compensator: divider reciprocal and its timing
 // =============================================================================
 static void test_comp_rv(void)
@@ -1525,6 +1633,7 @@ int main(void)
   test_comp_timeout();
   test_comp_timeout_edges();
   test_comp_fast_droop();
+  test_comp_slope();
   test_comp_rv();
   test_comp_rail_stop();
   test_comp_banks();

@@ -115,6 +115,10 @@ package mrm_dpi_pkg;
     input int fp_max_on,
     input int fp_holdoff
   );
+  import "DPI-C" function void mrm_ref_comp_settle(
+    input int settle_band,
+    input int settle_count
+  );
   import "DPI-C" function int mrm_ref_comp_sample(
     input longint cycle,
     input int err_raw,
