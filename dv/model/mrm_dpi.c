@@ -186,6 +186,26 @@ int mrm_ref_oncount(int dp, int period, int acc_in, int min_on, int min_off, int
   return on;
 }
 
+int mrm_ref_pulse(int dp, int period, int acc_in, int carry_in, int min_on, int min_off,
+                  int skip_mode, int oc_hold, int open_skip, int output_rule, int *acc_out,
+                  int *carry_out, int *skipped, int *row)
+{
+  ref_pulse_t r = ref_pulse(dp, period, acc_in, carry_in & 0xFF, min_on, min_off, skip_mode != 0,
+                            oc_hold != 0, open_skip != 0, output_rule != 0);
+  *acc_out   = (int)r.acc;
+  *carry_out = (int)r.carry;
+  *skipped   = r.skipped;
+  *row       = r.row;
+  return (int)r.on;
+}
+
+int mrm_ref_output_rule(int skip_mode, int loop_state, int ss_skip, int ramp_in, int member_mask,
+                        int dcm_mask)
+{
+  return ref_output_rule(skip_mode != 0, loop_state, ss_skip != 0, ramp_in != 0,
+                         (unsigned)member_mask, (unsigned)dcm_mask);
+}
+
 // =============================================================================
 // Compensator
 // =============================================================================
@@ -216,6 +236,7 @@ void mrm_ref_comp_cfg(int duty_min, int duty_max, int ss_step, int ss_timeout, i
   cfg.fp_holdoff = fp_holdoff & 0xFFFF;
   cfg.settle_band  = comp()->cfg.settle_band;
   cfg.settle_count = comp()->cfg.settle_count;
+  cfg.skip_margin  = comp()->cfg.skip_margin;
   ref_comp_cfg(comp(), &cfg);
 }
 
@@ -223,6 +244,11 @@ void mrm_ref_comp_settle(int settle_band, int settle_count)
 {
   comp()->cfg.settle_band  = settle_band & 0xFFF;
   comp()->cfg.settle_count = settle_count & 0xFF;
+}
+
+void mrm_ref_comp_skip_margin(int skip_margin)
+{
+  comp()->cfg.skip_margin = skip_margin & 0xFFF;
 }
 
 int mrm_ref_comp_sample(int64_t cycle, int err_raw, int err_filt, int phases_ready, int trunc)
@@ -300,9 +326,9 @@ void mrm_ref_bal_reset(void)
   ref_bal_reset(&dpi_bal);
 }
 
-void mrm_ref_bal_phase(int phase, int avg, int state, int truncated)
+void mrm_ref_bal_phase(int phase, int avg, int state, int held)
 {
-  ref_bal_phase(&dpi_bal, phase, avg, state, truncated != 0);
+  ref_bal_phase(&dpi_bal, phase, avg, state, held != 0);
 }
 
 void mrm_ref_bal_update(int share, int kp, int ki, int lim, int fast)

@@ -154,24 +154,69 @@ int64_t ref_slot_offset(int64_t j, int64_t period, int64_t n)
   return (2 * j * period + n) / (2 * n);
 }
 
+// A period start decided by the first row that applies. The dither
+// accumulator advances in every row.
+ref_pulse_t ref_pulse(int64_t dp, int64_t period, int64_t acc_in, int64_t carry_in,
+                      int64_t min_on, int64_t min_off, int skip_mode, int oc_hold,
+                      int open_skip, int output_rule)
+{
+  ref_pulse_t r;
+  int64_t     prod = clamp64(dp, 0, 65535) * period;
+  int64_t     sum  = (acc_in & 0xFFFF) + (prod & 0xFFFF);
+  int64_t     on   = (prod >> 16) + (sum >> 16);
+
+  r.acc     = sum & 0xFFFF;
+  r.carry   = carry_in;
+  r.on      = 0;
+  r.skipped = 1;
+  if (oc_hold) {
+    r.row = REF_ROW_OC_HOLD;
+  } else if (open_skip) {
+    r.row = REF_ROW_OPEN_SKIP;
+  } else if (output_rule) {
+    r.row   = REF_ROW_OUTPUT;
+    r.carry = 0;
+  } else if (on >= min_on) {
+    r.row     = REF_ROW_FULL;
+    r.on      = on;
+    r.skipped = 0;
+  } else if (!skip_mode) {
+    r.row     = REF_ROW_RAISED;
+    r.on      = min_on;
+    r.carry   = 0;
+    r.skipped = 0;
+  } else if (carry_in + on >= min_on) {
+    r.row     = REF_ROW_CARRIED;
+    r.on      = min_on;
+    r.carry   = carry_in + on - min_on;
+    r.skipped = 0;
+  } else {
+    r.row   = REF_ROW_COLLECT;
+    r.carry = carry_in + on;
+  }
+  if (!r.skipped && r.on > period - min_off) r.on = period - min_off;
+  return r;
+}
+
+// The on-count of a period start with an empty carry and nothing forced
 int64_t ref_oncount(int64_t dp, int64_t period, int64_t acc_in, int64_t min_on,
                     int64_t min_off, int skip_mode, int64_t *acc_out, int *skipped)
 {
-  int64_t prod = clamp64(dp, 0, 65535) * period;
-  int64_t sum  = (acc_in & 0xFFFF) + (prod & 0xFFFF);
-  int64_t on   = (prod >> 16) + (sum >> 16);
+  ref_pulse_t r = ref_pulse(dp, period, acc_in, 0, min_on, min_off, skip_mode, 0, 0, 0);
 
-  *acc_out = sum & 0xFFFF;
-  *skipped = 0;
-  if (on < min_on) {
-    if (skip_mode) {
-      *skipped = 1;
-      return 0;
-    }
-    on = min_on;
-  }
-  if (on > period - min_off) on = period - min_off;
-  return on;
+  *acc_out = r.acc;
+  *skipped = r.skipped;
+  return r.on;
+}
+
+// Output rule of a phase at its period start. dcm_mask holds the held flags of
+// the other phases and, for this phase, the flag taken at this start.
+int ref_output_rule(int skip_mode, int loop_state, int ss_skip, int ramp_in,
+                    unsigned member_mask, unsigned dcm_mask)
+{
+  int closed = loop_state == REF_LOOP_SS_CLOSED || loop_state == REF_LOOP_CLOSED;
+
+  return skip_mode && closed && ss_skip && !ramp_in && (member_mask & ~dcm_mask & 0xFFu) == 0;
 }
 
 // =============================================================================
@@ -197,6 +242,7 @@ void ref_comp_reset(ref_comp_t *c)
   c->cfg.fp_holdoff = 64;
   c->cfg.settle_band  = REF_SETTLE_BAND;
   c->cfg.settle_count = REF_SETTLE_COUNT;
+  c->cfg.skip_margin  = REF_SKIP_MARGIN;
   c->ff_stale       = 1;
   c->rv_due         = -1;
   c->stop_cycle     = -1;
@@ -325,11 +371,9 @@ static void fast_path(ref_comp_t *c, int64_t e, int64_t err_raw)
   c->raw_prev = err_raw;
 }
 
-// Control law, duty and clamp flags of one closed update. Outside CLOSED the
-// DPWM skips, and a Draw whose pulse is below MIN_ON counts as low.
+// Control law, duty and clamp flags of one closed update
 static void law(ref_comp_t *c, int64_t e, int trunc)
 {
-  int skip_mode = c->cfg.skip_en || c->state != REF_LOOP_CLOSED;
   const ref_coef_t *k = &c->bank[c->active];
   int64_t p, inc, u, onepu, draw, duty;
   int     freeze;
@@ -347,8 +391,7 @@ static void law(ref_comp_t *c, int64_t e, int trunc)
   draw  = onepu <= 0 ? 0 : min64((c->ff * onepu + ((int64_t)1 << 29)) >> 30, 65535);
   duty  = draw > c->cfg.duty_max ? c->cfg.duty_max : draw < c->cfg.duty_min ? c->cfg.duty_min : draw;
   c->high = draw > c->cfg.duty_max || u == U_MAX;
-  c->low  = draw < c->cfg.duty_min || onepu <= 0 ||
-            (skip_mode && draw * c->cfg.period < shl(max64(c->cfg.min_on - 1, 0), 16));
+  c->low  = draw < c->cfg.duty_min || onepu <= 0;
 
   c->e2 = c->e1;
   c->e1 = e;
@@ -419,7 +462,7 @@ static void closed_ramp_update(ref_comp_t *c, int64_t ed, int64_t um, int trunc)
   e      = ref_sat(ed - c->tgt, 18);
   c->out_e = e;
   law(c, e, trunc);
-  c->ss_skip = e <= 0;
+  c->ss_skip = e <= -c->cfg.skip_margin;
 
   // The ramp ends with the output at most one raw code above its target
   u = c->out_u;
@@ -447,6 +490,7 @@ static void closed_update(ref_comp_t *c, int64_t e, int64_t err_raw, int trunc)
 {
   fast_path(c, e, err_raw);
   law(c, e, trunc);
+  c->ss_skip = c->cfg.skip_en && e <= -c->cfg.skip_margin;
   if (c->bank_pending || c->commit_pending) apply_requests(c, 1, e, c->out_u, trunc);
 }
 
@@ -655,6 +699,7 @@ int64_t ref_comp_get(const ref_comp_t *c, const char *name, int *found)
     {"low", c->low},
     {"fp_state", c->fp_state},
     {"settle", c->settle},
+    {"skip_margin", c->cfg.skip_margin},
     {"slope", c->out_slope},
     {"armed", c->out_armed},
     {"rv", c->rv_due >= 0 ? c->rv_next : c->rv},
@@ -717,11 +762,12 @@ void ref_bal_reset(ref_bal_t *bal)
   memset(bal, 0, sizeof(*bal));
 }
 
-void ref_bal_phase(ref_bal_t *bal, int phase, int64_t avg, int state, int truncated)
+// held: truncated or skipped by the output rule since the previous update
+void ref_bal_phase(ref_bal_t *bal, int phase, int64_t avg, int state, int held)
 {
-  bal->avg[phase & 7]       = avg;
-  bal->state[phase & 7]     = state;
-  bal->truncated[phase & 7] = truncated;
+  bal->avg[phase & 7]   = avg;
+  bal->state[phase & 7] = state;
+  bal->held[phase & 7]  = held;
 }
 
 void ref_bal_update(ref_bal_t *bal, int64_t share, int64_t kp, int64_t ki, int64_t lim,
@@ -732,7 +778,7 @@ void ref_bal_update(ref_bal_t *bal, int64_t share, int64_t kp, int64_t ki, int64
 
   for (p = 0; p < 8; p++) {
     err[p]       = ref_sat(share - bal->avg[p], 21);
-    integrate[p] = bal->state[p] == REF_PH_ON && !fast && !bal->truncated[p];
+    integrate[p] = bal->state[p] == REF_PH_ON && !fast && !bal->held[p];
     if (integrate[p]) bal->tacc[p] = ref_sat(bal->tacc[p] + ref_asr(ki * err[p], 10), 24);
     if (bal->state[p] == REF_PH_ON) {
       sum += bal->tacc[p];

@@ -54,6 +54,26 @@ int64_t ref_slot_offset(int64_t j, int64_t period, int64_t n);
 int64_t ref_oncount(int64_t dp, int64_t period, int64_t acc_in, int64_t min_on,
                     int64_t min_off, int skip_mode, int64_t *acc_out, int *skipped);
 
+// Rows of the period table of a light-load period start
+enum {
+  REF_ROW_OC_HOLD = 1, REF_ROW_OPEN_SKIP = 2, REF_ROW_OUTPUT = 3, REF_ROW_FULL = 4,
+  REF_ROW_RAISED = 5, REF_ROW_CARRIED = 6, REF_ROW_COLLECT = 7
+};
+
+typedef struct {
+  int64_t on;
+  int64_t acc;
+  int64_t carry;
+  int     skipped;
+  int     row;
+} ref_pulse_t;
+
+ref_pulse_t ref_pulse(int64_t dp, int64_t period, int64_t acc_in, int64_t carry_in,
+                      int64_t min_on, int64_t min_off, int skip_mode, int oc_hold,
+                      int open_skip, int output_rule);
+int         ref_output_rule(int skip_mode, int loop_state, int ss_skip, int ramp_in,
+                            unsigned member_mask, unsigned dcm_mask);
+
 // -----------------------------------------------------------------------------
 // Compensator
 // -----------------------------------------------------------------------------
@@ -69,6 +89,7 @@ enum { REF_FP_IDLE = 0, REF_FP_ACTIVE = 1, REF_FP_HOLDOFF = 2 };
 #define REF_SETTLE_BAND   256
 #define REF_SETTLE_COUNT  25
 #define REF_SETTLE_MAX    255
+#define REF_SKIP_MARGIN   64
 
 typedef struct {
   int64_t ki, b0, b1, b2, a1, a2, g;
@@ -77,7 +98,7 @@ typedef struct {
 typedef struct {
   int64_t duty_min, duty_max, ss_step, ss_timeout, vref, period, min_on;
   int64_t fp_entry, fp_exit, fp_slope, fp_max_on, fp_holdoff;
-  int64_t settle_band, settle_count;
+  int64_t settle_band, settle_count, skip_margin;
   int     slope_en, skip_en;
 } ref_comp_cfg_t;
 
@@ -181,7 +202,7 @@ typedef struct {
 typedef struct {
   int64_t avg[8];
   int     state[8];
-  int     truncated[8];
+  int     held[8];
   int64_t tacc[8];
   int64_t trim[8];
 } ref_bal_t;
@@ -189,7 +210,7 @@ typedef struct {
 void    ref_est_reset(ref_est_t *est);
 int64_t ref_est_update(ref_est_t *est, int64_t itot, int k);
 void    ref_bal_reset(ref_bal_t *bal);
-void    ref_bal_phase(ref_bal_t *bal, int phase, int64_t avg, int state, int truncated);
+void    ref_bal_phase(ref_bal_t *bal, int phase, int64_t avg, int state, int held);
 void    ref_bal_update(ref_bal_t *bal, int64_t share, int64_t kp, int64_t ki, int64_t lim,
                        int fast);
 

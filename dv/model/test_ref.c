@@ -154,6 +154,66 @@ static void test_dpwm(void)
   check("on negative", ref_oncount(-5, 360, 0, 11, 18, 0, &acc, &skipped), 11);
 }
 
+// Short-pulse carry at P = 360, MIN_ON 11, MIN_OFF 18. dp 1000 gives
+// prod 360000, an on-count of 5 and a fraction of 32320.
+static void test_dpwm_carry(void)
+{
+  ref_pulse_t r;
+
+  r = ref_pulse(1000, 360, 0, 0, 11, 18, 1, 0, 0, 0);
+  check("collect row", r.row, REF_ROW_COLLECT);
+  check("collect skipped", r.skipped, 1);
+  check("collect carry", r.carry, 5);
+  check("collect acc", r.acc, 32320);
+  r = ref_pulse(1000, 360, r.acc, r.carry, 11, 18, 1, 0, 0, 0);
+  check("collect again", r.carry, 10);
+  check("collect again acc", r.acc, 64640);
+  r = ref_pulse(1000, 360, r.acc, r.carry, 11, 18, 1, 0, 0, 0);
+  check("carried row", r.row, REF_ROW_CARRIED);
+  check("carried pulse is MIN_ON", r.on, 11);
+  check("carried remainder", r.carry, 5);
+  check("carried dither acc", r.acc, 31424);
+
+  r = ref_pulse(4096, 360, 0, 7, 11, 18, 1, 0, 0, 0);
+  check("full row", r.row, REF_ROW_FULL);
+  check("full pulse", r.on, 22);
+  check("full keeps carry", r.carry, 7);
+
+  r = ref_pulse(4096, 360, 0, 9, 11, 18, 1, 0, 0, 1);
+  check("output rule row", r.row, REF_ROW_OUTPUT);
+  check("output rule skips a full pulse", r.skipped, 1);
+  check("output rule clears carry", r.carry, 0);
+  check("output rule advances acc", r.acc, 32768);
+  r = ref_pulse(1000, 360, 0, 9, 11, 18, 1, 0, 0, 1);
+  check("output rule over a due carry", r.skipped, 1);
+
+  r = ref_pulse(4096, 360, 0, 9, 11, 18, 1, 1, 0, 1);
+  check("hold first", r.row, REF_ROW_OC_HOLD);
+  check("hold keeps carry", r.carry, 9);
+  r = ref_pulse(4096, 360, 0, 9, 11, 18, 1, 0, 1, 1);
+  check("open skip before output rule", r.row, REF_ROW_OPEN_SKIP);
+  check("open skip keeps carry", r.carry, 9);
+
+  r = ref_pulse(1000, 360, 0, 9, 11, 18, 0, 0, 0, 0);
+  check("raised row", r.row, REF_ROW_RAISED);
+  check("raised pulse", r.on, 11);
+  check("raised clears carry", r.carry, 0);
+
+  r = ref_pulse(1000, 360, 0, 9, 11, 352, 1, 0, 0, 0);
+  check("carried pulse limited by MIN_OFF", r.on, 8);
+
+  check("rule with every phase in DCM",
+        ref_output_rule(1, REF_LOOP_CLOSED, 1, 0, 0x0F, 0x0F), 1);
+  check("rule off with one phase in CCM",
+        ref_output_rule(1, REF_LOOP_CLOSED, 1, 0, 0x0F, 0x07), 0);
+  check("rule ignores phases outside the set",
+        ref_output_rule(1, REF_LOOP_SS_CLOSED, 1, 0, 0x03, 0x83), 1);
+  check("RAMP_IN exempt", ref_output_rule(1, REF_LOOP_CLOSED, 1, 1, 0x0F, 0x0F), 0);
+  check("no rule in SS_OPEN", ref_output_rule(1, REF_LOOP_SS_OPEN, 1, 0, 0x0F, 0x0F), 0);
+  check("no rule outside skip mode", ref_output_rule(0, REF_LOOP_CLOSED, 1, 0, 0x0F, 0x0F), 0);
+  check("no rule without the flag", ref_output_rule(1, REF_LOOP_CLOSED, 0, 0, 0x0F, 0x0F), 0);
+}
+
 // =============================================================================
 // Estimate and balance
 // =============================================================================
@@ -245,6 +305,7 @@ static void comp_start(ref_comp_t *c, int64_t duty_max, int64_t step)
   cfg.fp_holdoff = 64;
   cfg.settle_band  = REF_SETTLE_BAND;
   cfg.settle_count = REF_SETTLE_COUNT;
+  cfg.skip_margin  = REF_SKIP_MARGIN;
   ref_comp_cfg(c, &cfg);
 }
 
@@ -619,14 +680,15 @@ static void test_comp_freeze(void)
 // Skip mode makes a Draw with no pulse left a low update. At PERIOD 360 and
 // MIN_ON 11: 1820 * 360 = 655200 < 10 << 16 = 655360 <= 1821 * 360.
 // With FF = 2^20, Draw n comes from onepu = 1024 n.
+// Skip mode adds no low case, because the short-pulse carry delivers every
+// on-count below MIN_ON. Draw 1820 at P = 360 is an on-count of 9.998.
 static void test_comp_skip_low(void)
 {
   ref_comp_t c;
   ref_coef_t ki = {4096, 0, 0, 0, 0, 0, 0};
   int64_t    u1820 = 1820 * 1024 - 4194304;
-  int64_t    u1821 = 1821 * 1024 - 4194304;
-  int64_t    u2002 = 2002 * 1024 - 4194304;
   int64_t    u_zero = 100 - 4194304;
+  int64_t    u_neg = -4194304 - 10;
 
   comp_start(&c, 0xFFFF, 64);
   c.cfg.period  = 360;
@@ -635,56 +697,37 @@ static void test_comp_skip_low(void)
   ref_comp_commit(&c, 0, 0, &ki);
   comp_force(&c, REF_LOOP_CLOSED, u1820 * 4096);
   ref_comp_sample(&c, 24, 0, 0, 1, 0);
-  check("skip low duty", get(&c, "duty"), 1820);
-  check("skip low", get(&c, "low"), 1);
+  check("skip short duty", get(&c, "duty"), 1820);
+  check("skip short not low", get(&c, "low"), 0);
   ref_comp_sample(&c, 48, 0, 10, 1, 0);
-  check("skip low freezes I", get(&c, "i36"), u1820 * 4096);
-
-  comp_force(&c, REF_LOOP_CLOSED, u1821 * 4096);
-  ref_comp_sample(&c, 72, 0, 0, 1, 0);
-  check("skip carry duty", get(&c, "duty"), 1821);
-  check("skip carry not low", get(&c, "low"), 0);
-
-  // the old threshold MIN_ON << 16 made 2002 low
-  comp_force(&c, REF_LOOP_CLOSED, u2002 * 4096);
-  ref_comp_sample(&c, 96, 0, 0, 1, 0);
-  check("skip 2002 not low", get(&c, "low"), 0);
-
-  c.cfg.skip_en = 0;
-  comp_force(&c, REF_LOOP_CLOSED, u1820 * 4096);
-  ref_comp_sample(&c, 120, 0, 0, 1, 0);
-  check("no skip not low", get(&c, "low"), 0);
+  check("skip short integrates down", get(&c, "i36"), u1820 * 4096 - 40960);
 
   // the closed ramp is in skip mode whatever SKIP_EN says
+  c.cfg.skip_en = 0;
   comp_force(&c, REF_LOOP_SS_CLOSED, u1820 * 4096);
   c.tgt   = 5000;
   c.tstep = 94;
-  ref_comp_sample(&c, 144, 0, -5000, 1, 0);
-  check("ramp skip low", get(&c, "low"), 1);
+  ref_comp_sample(&c, 72, 0, -5000, 1, 0);
+  check("ramp short not low", get(&c, "low"), 0);
 
-  // Draw = (2^20 * 100 + 2^29) >> 30 = 0 with onepu above zero: MIN_ON 0 and 1
-  // give a threshold of zero, MIN_ON 2 gives 1 << 16
+  // Draw 0 with onepu above zero is not low, onepu of zero or less is
   c.cfg.skip_en = 1;
-  c.cfg.min_on  = 0;
+  c.tgt = 0;
   comp_force(&c, REF_LOOP_CLOSED, u_zero * 4096);
-  ref_comp_sample(&c, 168, 0, 0, 1, 0);
+  ref_comp_sample(&c, 96, 0, 0, 1, 0);
   check("zero draw duty", get(&c, "duty"), 0);
-  check("MIN_ON 0 not low", get(&c, "low"), 0);
-  c.cfg.min_on = 1;
-  comp_force(&c, REF_LOOP_CLOSED, u_zero * 4096);
-  ref_comp_sample(&c, 192, 0, 0, 1, 0);
-  check("MIN_ON 1 not low", get(&c, "low"), 0);
-  c.cfg.min_on = 2;
-  comp_force(&c, REF_LOOP_CLOSED, u_zero * 4096);
-  ref_comp_sample(&c, 216, 0, 0, 1, 0);
-  check("MIN_ON 2 low", get(&c, "low"), 1);
+  check("zero draw not low", get(&c, "low"), 0);
+  comp_force(&c, REF_LOOP_CLOSED, u_neg * 4096);
+  ref_comp_sample(&c, 120, 0, 0, 1, 0);
+  check("negative onepu duty", get(&c, "duty"), 0);
+  check("negative onepu low", get(&c, "low"), 1);
 
-  // PERIOD of the accept cycle: 1820 * 900 = 1638000 is not below 10 << 16
-  c.cfg.min_on = 11;
-  c.cfg.period = 900;
+  // DUTY_MIN still clamps and flags low
+  c.cfg.duty_min = 2000;
   comp_force(&c, REF_LOOP_CLOSED, u1820 * 4096);
-  ref_comp_sample(&c, 240, 0, 0, 1, 0);
-  check("PERIOD 900 not low", get(&c, "low"), 0);
+  ref_comp_sample(&c, 144, 0, 0, 1, 0);
+  check("DUTY_MIN duty", get(&c, "duty"), 2000);
+  check("DUTY_MIN low", get(&c, "low"), 1);
 }
 
 // The last closed-ramp update re-initializes as a bank change does, with
@@ -756,14 +799,15 @@ static void test_comp_last_reinit(void)
 
   // a low last update keeps I at least I[n]: I0 = -2341000 << 12, e = 320,
   // I = I0 + 1310720 = -9587425280, u = rnd(I + (81920 << 4), 12) = -2340360,
-  // Draw 1810 and 1810 * 360 < 10 << 16. Ir = (u << 12) - 1966080 is below
-  // I, so I' = I and P = ((u << 12) - I) >> 4 = 81920.
+  // Draw 1810 below DUTY_MIN 2000. Ir = (u << 12) - 1966080 is below I, so
+  // I' = I and P = ((u << 12) - I) >> 4 = 81920.
   comp_last_setup(&c, 1, &k);
+  c.cfg.duty_min = 2000;
   c.integ = (int64_t)-2341000 * 4096;
   ref_comp_sample(&c, 24, 5, -320, 1, 0);
   check("low last e", get(&c, "e"), 320);
   check("low last u", get(&c, "u"), -2340360);
-  check("low last duty", get(&c, "duty"), 1810);
+  check("low last duty", get(&c, "duty"), 2000);
   check("low last low", get(&c, "low"), 1);
   check("low last state", get(&c, "state"), REF_LOOP_CLOSED);
   check("low last I", get(&c, "state_i"), INT64_C(-9587425280));
@@ -854,7 +898,7 @@ static void test_comp_ramp_end(void)
   check("high ramp goes on at -100", get(&c, "state"), REF_LOOP_SS_CLOSED);
 }
 
-// o_ss_skip on the closed ramp: set while e <= 0, the output at or above its target
+// o_ss_skip on the closed ramp and in CLOSED: set while e <= -SKIP_MARGIN
 static void test_comp_ramp_skip(void)
 {
   ref_comp_t c;
@@ -870,19 +914,19 @@ static void test_comp_ramp_skip(void)
   ref_comp_sample(&c, 24, -14, -905, 1, 0);
   check("ramp skip target 906", get(&c, "tgt"), 906);
   check("ramp skip e -1", get(&c, "e"), -1);
-  check("ramp skip at e -1", get(&c, "ss_skip"), 1);
+  check("ramp no skip at e -1", get(&c, "ss_skip"), 0);
 
-  // lag = -94, target 812, e = 0
-  ref_comp_sample(&c, 48, -13, -812, 1, 0);
+  // lag = 748 - 906, target 812, e = -64
+  ref_comp_sample(&c, 48, -12, -748, 1, 0);
   check("ramp skip target 812", get(&c, "tgt"), 812);
-  check("ramp skip e 0", get(&c, "e"), 0);
-  check("ramp skip at e 0", get(&c, "ss_skip"), 1);
+  check("ramp skip e -64", get(&c, "e"), -64);
+  check("ramp skip at the margin", get(&c, "ss_skip"), 1);
 
-  // lag = -93, target 718, e = 1
-  ref_comp_sample(&c, 72, -11, -719, 1, 0);
+  // lag = 655 - 812, target 718, e = -63
+  ref_comp_sample(&c, 72, -10, -655, 1, 0);
   check("ramp skip target 718", get(&c, "tgt"), 718);
-  check("ramp skip e 1", get(&c, "e"), 1);
-  check("ramp no skip at e 1", get(&c, "ss_skip"), 0);
+  check("ramp skip e -63", get(&c, "e"), -63);
+  check("ramp no skip inside the margin", get(&c, "ss_skip"), 0);
 
   // T holds the target, e = -2000 - 718
   ref_comp_sample(&c, 96, 31, 2000, 1, 1);
@@ -890,24 +934,40 @@ static void test_comp_ramp_skip(void)
   check("ramp skip held e", get(&c, "e"), -2718);
   check("ramp skip with T", get(&c, "ss_skip"), 1);
 
-  // last closed-ramp update: lag = -30 - 50, target 0, e = -30
+  // last closed-ramp update: lag = -64 - 50, target 0, e = -64
   comp_start(&c, 0x4000, 64);
   ref_comp_commit(&c, 0, 0, &k);
   comp_force(&c, REF_LOOP_SS_CLOSED, 0);
   c.tgt   = 50;
   c.tstep = 94;
-  ref_comp_sample(&c, 24, 0, 30, 1, 0);
-  check("last ramp skip e", get(&c, "e"), -30);
+  ref_comp_sample(&c, 24, 1, 64, 1, 0);
+  check("last ramp skip e", get(&c, "e"), -64);
   check("last ramp skip state", get(&c, "state"), REF_LOOP_CLOSED);
   check("last ramp update skips", get(&c, "ss_skip"), 1);
 
-  // the first CLOSED update clears it at the same e
-  ref_comp_sample(&c, 48, 0, 30, 1, 0);
-  check("closed e", get(&c, "e"), -30);
-  check("closed update does not skip", get(&c, "ss_skip"), 0);
+  // CLOSED with SKIP_EN clear never sets it
+  ref_comp_sample(&c, 48, 1, 64, 1, 0);
+  check("closed e", get(&c, "e"), -64);
+  check("closed without SKIP_EN", get(&c, "ss_skip"), 0);
+
+  // CLOSED with SKIP_EN set follows the margin of the accept cycle
+  c.cfg.skip_en = 1;
+  ref_comp_sample(&c, 72, 1, 64, 1, 0);
+  check("closed skip at the margin", get(&c, "ss_skip"), 1);
+  ref_comp_sample(&c, 96, 1, 63, 1, 0);
+  check("closed no skip inside the margin", get(&c, "ss_skip"), 0);
+  c.cfg.skip_margin = 1;
+  ref_comp_sample(&c, 120, 0, 1, 1, 0);
+  check("margin 1 at e -1", get(&c, "ss_skip"), 1);
+  ref_comp_sample(&c, 144, 0, 0, 1, 0);
+  check("margin 1 at e 0", get(&c, "ss_skip"), 0);
+
+  // OFF clears it
+  ref_comp_sample(&c, 168, 0, 1, 1, 0);
+  ref_comp_rail(&c, 180, 0);
+  check("rail stop clears", get(&c, "ss_skip"), 0);
 }
 
-// SS_TIMEOUT x 256 accepted samples from the loop leaving OFF, while not CLOSED
 static void test_comp_timeout(void)
 {
   ref_comp_t c;
@@ -1620,6 +1680,7 @@ int main(void)
   test_sense();
   test_divider();
   test_dpwm();
+  test_dpwm_carry();
   test_phase();
   test_comp_open_ramp();
   test_comp_full_ramp();

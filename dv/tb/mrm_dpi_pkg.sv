@@ -95,6 +95,31 @@ package mrm_dpi_pkg;
     output int skipped
   );
 
+  import "DPI-C" function int mrm_ref_pulse(
+    input  int dp,
+    input  int period,
+    input  int acc_in,
+    input  int carry_in,
+    input  int min_on,
+    input  int min_off,
+    input  int skip_mode,
+    input  int oc_hold,
+    input  int open_skip,
+    input  int output_rule,
+    output int acc_out,
+    output int carry_out,
+    output int skipped,
+    output int row
+  );
+  import "DPI-C" function int mrm_ref_output_rule(
+    input int skip_mode,
+    input int loop_state,
+    input int ss_skip,
+    input int ramp_in,
+    input int member_mask,
+    input int dcm_mask
+  );
+
   // ---------------------------------------------------------------------------
   // Compensator
   // ---------------------------------------------------------------------------
@@ -115,6 +140,7 @@ package mrm_dpi_pkg;
     input int fp_max_on,
     input int fp_holdoff
   );
+  import "DPI-C" function void mrm_ref_comp_skip_margin(input int skip_margin);
   import "DPI-C" function void mrm_ref_comp_settle(
     input int settle_band,
     input int settle_count
