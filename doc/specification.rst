@@ -425,13 +425,20 @@ write there takes effect at the next update as a step.
 -------------
 
 The fast path runs only in CLOSED and is evaluated at every update, with two
-counters that count updates.
+counters that count updates. It has a level trigger on e[n] and a slope
+trigger on the raw error sample. The level trigger is always armed. The slope
+trigger is armed only once e has stayed inside a settle band for a programmed
+number of updates, so that an output that returns steeply from the overshoot
+of a load release does not trip it.
+
+The state machine is listed below.
 
 ============  ====================================================================
 State         Behaviour at each update
 ============  ====================================================================
 IDLE          Goes ACTIVE with count FP_MAX_ON when e[n] > FP_ENTRY, or when
-              SLOPE_EN is set and e[n] - e[n-1] > FP_SLOPE
+              SLOPE_EN is set, the slope trigger is armed and
+              slope[n] > FP_SLOPE
 ACTIVE        Count decreases by one. Goes to HOLDOFF with count FP_HOLDOFF when
               e[n] < FP_EXIT or the count reaches zero
 HOLDOFF       Count decreases by one. Goes IDLE when the count reaches zero
@@ -439,9 +446,47 @@ HOLDOFF       Count decreases by one. Goes IDLE when the count reaches zero
 
 A zero FP_MAX_ON acts as one, and a zero FP_HOLDOFF goes straight to IDLE.
 FP_ENTRY and FP_SLOPE are unsigned, FP_EXIT is signed, all in e units.
+As everywhere in the compensator, e is positive when Vout is below its
+target, and in CLOSED the target is the load-line setpoint.
+
+The slope is the first difference of the raw error sample (s10, Vout minus the
+reference) of this update and of the previous update, turned to the sign of e
+and scaled to e units.
+
+``slope[n] = (err_raw[n-1] - err_raw[n]) << 6``
+
+It holds no droop and no filter, so a step of the droop at a total-current
+update and the lag of the error filter do not reach it. A falling output gives
+a positive slope.
+
+A settle count c (u8) decides when the slope trigger is armed. Every CLOSED
+update sets
+
+``c[n] = (-SETTLE_BAND <= e[n] <= SETTLE_BAND) ? min(c[n-1] + 1, 255) : 0``
+
+SETTLE_BAND (u12, e units) and SETTLE_COUNT (u8, updates) are the two fields
+of register FP_SETTLE. The slope trigger of update n is armed when
+c[n-1] >= SETTLE_COUNT, that is, when the SETTLE_COUNT updates before update n
+all had e inside the band. Update n itself does not take part in its own
+arming, so that the first sample of a load step, which already lies below the
+band, can trip. An update with the output above its
+setpoint by more than the band (e[n] < -SETTLE_BAND) clears c, and so does an
+update below it by more than the band (e[n] > SETTLE_BAND). Either disarms the
+slope trigger for at least the next SETTLE_COUNT updates. SETTLE_COUNT is at
+least one, so an armed trigger always has a CLOSED update n - 1, and
+err_raw[n-1] is its raw sample.
+
+The settle count runs at every CLOSED update in every state of the fast path.
+Entry, exit and the holdoff neither clear nor hold it, and the arming is only
+used in IDLE. c resets to zero and is held at zero, together with the state
+and its count, in every cycle in which the loop is not CLOSED, so the slope
+trigger is disarmed for the first SETTLE_COUNT updates after soft start is
+done. SLOPE_EN does not affect c. SETTLE_BAND and SETTLE_COUNT are taken with
+the other fast-path settings in the accept cycle of the update (section 5.1).
+
 ``o_fast`` is high while the state is ACTIVE and the loop is CLOSED. It rises
-at most 6 cycles after the ADC strobe of the sample that trips it, which puts
-every ready phase HIGH through the DPWM (section 9.6).
+at most 6 cycles after the ADC strobe of the sample that trips it, by either
+trigger, which puts every ready phase HIGH through the DPWM (section 9.6).
 
 5.7 Precision
 -------------
@@ -544,28 +589,50 @@ FP_HOLDOFF      32 to 64                    The holdoff must cover the recovery 
                                             one entry per step, but 8 let the level trigger cycle
                                             at a steady load. 64 delays the response to a second
                                             step by 6.4 us
-SLOPE_EN        Set with FP_SLOPE below,    The slope trigger enters one update earlier than the
-                or clear                    level trigger (11 mV undershoot against 26 mV)
+SLOPE_EN        Set with FP_SLOPE and       The slope trigger enters one update earlier than the
+                FP_SETTLE below, or clear   level trigger (11 mV undershoot against 26 mV). Both
+                                            triggers may be on together
 FP_SLOPE        192 to 640 (1.5 to 5 mV     64 trips on noise and cycles. 128 needs a 3-LSB ADC
                 per update)                 step and did not trip in 190 us at 20 A or 100 A, so
                                             192 keeps one LSB of margin. 1280 enters late
                                             (21 mV undershoot). A ramp of 100 A/us trips none of
                                             these
+SETTLE_BAND     128 to 512 (1 to 4 mV),     The raw sample moves by one LSB (64) on noise and
+                enforced                    ripple at a steady load, and a band under two LSB
+                                            would rarely arm. A wider band lets the output
+                                            return from a release overshoot while the count
+                                            builds up. At 512 the steepest return, about 2.7 raw
+                                            LSB (173) per update, crosses the band in 6 updates,
+                                            fewer than the smallest SETTLE_COUNT
+SETTLE_COUNT    10 to 255 updates,          Must cover at least one switching period, that is
+                enforced, and at least      the ADC rate over the switching frequency (10 at
+                f_ADC / f_sw                1 MHz and 25 at 400 kHz with a 10 MHz ADC). A
+                                            shorter count can arm on the quiet part of the
+                                            ripple of one period
 ==============  ==========================  =====================================================
 
-The level and slope triggers together (FP_ENTRY 2560, FP_EXIT 640,
-FP_SLOPE 192, FP_HOLDOFF 32) were seen to cycle after a 240 A to 120 A
-release at 13.2 V, with the output held about 30 mV low, because the
-integrator is frozen in every override while it still carries the duty of the
-heavier load. Only one trigger should be enabled at a time. FP_ENTRY must also lie above
-the closed-ramp band B of section 5.5 (1504, or 11.75 mV, at the reset VREF
-and SS_STEP), because the loop may enter CLOSED with an error up to B.
+The figures of SLOPE_EN and FP_SLOPE were measured while the slope was taken
+from e, before the settle count was added. With that rule the two triggers
+together (FP_ENTRY 2560, FP_EXIT 640, FP_SLOPE 192, FP_HOLDOFF 32) cycled
+after a 240 A to 120 A release at 13.2 V and held the output about 30 mV low.
+After a release the integrator still carries the duty of the heavier load, so
+the output falls steeply through the setpoint on its way back from the
+overshoot, and an armed slope trigger fires there. The overshoot clears the
+settle count, so the slope trigger stays disarmed until the output has stayed
+inside SETTLE_BAND for SETTLE_COUNT updates. With the load line on, the droop
+steps of e no longer reach the slope.
+
+FP_ENTRY must lie above the closed-ramp band B of section 5.5 (1504, or
+11.75 mV, at the reset VREF and SS_STEP), because the loop may enter CLOSED
+with an error up to B.
 
 dI is the largest load step that the fast path must carry, and 11 A is
 (Vin - Vout) / L over one update at 12 V. The fast path is off at reset
 (FP_ENTRY and FP_SLOPE at 0xFFFF, SLOPE_EN clear), and FP_MAX_ON resets to 2,
-so that enabling a trigger alone gives a bounded pulse. The fast path carries
-load steps only. A load release is left to the voltage loop.
+so that enabling a trigger alone gives a bounded pulse. SETTLE_BAND resets to
+256 and SETTLE_COUNT to 25. A write of FP_SETTLE with either field outside its
+range is refused. The fast path carries load steps only. A load release is
+left to the voltage loop.
 
 6 Divider
 =========
