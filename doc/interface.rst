@@ -94,7 +94,7 @@ has no effect. SLVERR is given, with no effect, in the cases below.
 
 * A write to a read-only register.
 * A write of a value outside the range of a field that has one (PERIOD,
-  N_CFG, N_MIN, EST_K).
+  N_CFG, N_MIN, EST_K, SETTLE_BAND, SETTLE_COUNT).
 * A write to a command register (COEF_COMMIT, HINT_CMD, HINT_CANCEL, TIME_HI)
   with any byte strobe clear.
 * A COEF_COMMIT while a commit is pending.
@@ -165,6 +165,8 @@ Offset    Name               Access  Reset       Fields
 0x054     FP_EXIT            RW      0           [15:0] fast-path exit, e units, signed
 0x058     FP_SLOPE           RW      0xFFFF      [15:0] fast-path slope, e units, unsigned
 0x05C     FP_TIME            RW      0x00400002  [15:0] FP_MAX_ON, [31:16] FP_HOLDOFF, updates
+0x0B8     FP_SETTLE          RW      0x00190100  [11:0] SETTLE_BAND, e units (128 to 512),
+                                                 [23:16] SETTLE_COUNT, updates (10 to 255)
 0x060     EST_CFG            RW      10          [4:0] EST_K (6 to 16)
 0x064     HYST               RW      0           [15:0] shed hysteresis, 1/64 A
 0x068     DWELL              RW      36000       Minimum dwell between add and shed

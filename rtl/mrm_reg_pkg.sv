@@ -66,6 +66,7 @@ package mrm_reg_pkg;
   localparam addr_t A_FP_EXIT       = 12'h054;
   localparam addr_t A_FP_SLOPE      = 12'h058;
   localparam addr_t A_FP_TIME       = 12'h05C;
+  localparam addr_t A_FP_SETTLE     = 12'h0B8;
   localparam addr_t A_EST_CFG       = 12'h060;
   localparam addr_t A_HYST          = 12'h064;
   localparam addr_t A_DWELL         = 12'h068;
@@ -130,6 +131,18 @@ package mrm_reg_pkg;
   typedef logic [15:0] u16_t;
   typedef logic signed [15:0] s16_t;
 
+  // FP_SETTLE fields and their legal ranges
+  localparam int SETTLE_BAND_W    = 12;
+  localparam int SETTLE_COUNT_W   = 8;
+  localparam int SETTLE_BAND_LSB  = 0;
+  localparam int SETTLE_COUNT_LSB = 16;
+  localparam int SETTLE_BAND_MIN  = 128;
+  localparam int SETTLE_BAND_MAX  = 512;
+  localparam int SETTLE_COUNT_MIN = 10;
+
+  typedef logic [SETTLE_BAND_W-1:0]  settle_band_t;
+  typedef logic [SETTLE_COUNT_W-1:0] settle_count_t;
+
   typedef struct packed {
     // CTRL
     logic                      rail_en;
@@ -160,6 +173,8 @@ package mrm_reg_pkg;
     u16_t                      fp_slope;
     u16_t                      fp_max_on;
     u16_t                      fp_holdoff;
+    settle_band_t              settle_band;
+    settle_count_t             settle_count;
     // Phase manager
     logic [4:0]                est_k;
     u16_t                      hyst;
@@ -211,6 +226,8 @@ package mrm_reg_pkg;
   localparam u16_t                RST_FP_SLOPE     = 16'hFFFF;
   localparam u16_t                RST_FP_MAX_ON    = 16'd2;
   localparam u16_t                RST_FP_HOLDOFF   = 16'd64;
+  localparam settle_band_t        RST_SETTLE_BAND  = 12'd256;
+  localparam settle_count_t       RST_SETTLE_COUNT = 8'd25;
   localparam logic [4:0]          RST_EST_K        = 5'd10;
   localparam timer_t              RST_DWELL        = 32'd36000;
   localparam timer_t              RST_WAKE_TIMEOUT = 32'd36000;

@@ -52,6 +52,8 @@ module mrm_regfile_cfg
     cfg.fp_slope      = RST_FP_SLOPE;
     cfg.fp_max_on     = RST_FP_MAX_ON;
     cfg.fp_holdoff    = RST_FP_HOLDOFF;
+    cfg.settle_band   = RST_SETTLE_BAND;
+    cfg.settle_count  = RST_SETTLE_COUNT;
     cfg.est_k         = RST_EST_K;
     cfg.dwell         = RST_DWELL;
     cfg.wake_timeout  = RST_WAKE_TIMEOUT;
@@ -107,6 +109,10 @@ module mrm_regfile_cfg
       A_FP_EXIT:               view.data[15:0] = cfg.fp_exit;
       A_FP_SLOPE:              view.data[15:0] = cfg.fp_slope;
       A_FP_TIME:               view.data = {cfg.fp_holdoff, cfg.fp_max_on};
+      A_FP_SETTLE: begin
+        view.data[SETTLE_BAND_LSB+:SETTLE_BAND_W]   = cfg.settle_band;
+        view.data[SETTLE_COUNT_LSB+:SETTLE_COUNT_W] = cfg.settle_count;
+      end
       A_EST_CFG:               view.data[4:0] = cfg.est_k;
       A_HYST:                  view.data[15:0] = cfg.hyst;
       A_DWELL:                 view.data = cfg.dwell;
@@ -172,6 +178,10 @@ module mrm_regfile_cfg
       A_FP_EXIT:               result.fp_exit = data[15:0];
       A_FP_SLOPE:              result.fp_slope = data[15:0];
       A_FP_TIME:               {result.fp_holdoff, result.fp_max_on} = data;
+      A_FP_SETTLE: begin
+        result.settle_band  = data[SETTLE_BAND_LSB+:SETTLE_BAND_W];
+        result.settle_count = data[SETTLE_COUNT_LSB+:SETTLE_COUNT_W];
+      end
       A_EST_CFG:               result.est_k = data[4:0];
       A_HYST:                  result.hyst = data[15:0];
       A_DWELL:                 result.dwell = data;
@@ -222,6 +232,11 @@ module mrm_regfile_cfg
       A_PERIOD: begin
         legal = (data[PERIOD_W-1:0] >= period_t'(PERIOD_MIN))
              && (data[PERIOD_W-1:0] <= period_t'(PERIOD_MAX));
+      end
+      A_FP_SETTLE: begin
+        legal = (data[SETTLE_BAND_LSB+:SETTLE_BAND_W] >= settle_band_t'(SETTLE_BAND_MIN))
+             && (data[SETTLE_BAND_LSB+:SETTLE_BAND_W] <= settle_band_t'(SETTLE_BAND_MAX))
+             && (data[SETTLE_COUNT_LSB+:SETTLE_COUNT_W] >= settle_count_t'(SETTLE_COUNT_MIN));
       end
       A_EST_CFG: begin
         legal = (data[4:0] >= 5'(EST_K_MIN)) && (data[4:0] <= 5'(EST_K_MAX));
@@ -296,6 +311,11 @@ module mrm_regfile_cfg
   assert property (o_cfg.n_min >= 4'd1 && o_cfg.n_min <= 4'(NPH));
   a_est_k_range :
   assert property (o_cfg.est_k >= 5'(EST_K_MIN) && o_cfg.est_k <= 5'(EST_K_MAX));
+  a_settle_band_range :
+  assert property (o_cfg.settle_band >= settle_band_t'(SETTLE_BAND_MIN) &&
+      o_cfg.settle_band <= settle_band_t'(SETTLE_BAND_MAX));
+  a_settle_count_range :
+  assert property (o_cfg.settle_count >= settle_count_t'(SETTLE_COUNT_MIN));
 `endif
 
 endmodule

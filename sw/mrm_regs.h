@@ -16,6 +16,9 @@
 #define MRM_N_MAX_LIMIT                 8u
 #define MRM_EST_K_MIN                   6u
 #define MRM_EST_K_MAX                   16u
+#define MRM_SETTLE_BAND_MIN             128u
+#define MRM_SETTLE_BAND_MAX             512u
+#define MRM_SETTLE_COUNT_MIN            10u
 #define MRM_NBANK                       4u
 #define MRM_HINT_DEPTH                  16u
 #define MRM_EVLOG_DEPTH                 32u
@@ -53,6 +56,7 @@
 #define MRM_FP_EXIT                     0x054u
 #define MRM_FP_SLOPE                    0x058u
 #define MRM_FP_TIME                     0x05Cu
+#define MRM_FP_SETTLE                   0x0B8u
 #define MRM_EST_CFG                     0x060u
 #define MRM_HYST                        0x064u
 #define MRM_DWELL                       0x068u
@@ -135,6 +139,7 @@
 #define MRM_FP_EXIT_RESET               0x00000000u
 #define MRM_FP_SLOPE_RESET              0x0000FFFFu
 #define MRM_FP_TIME_RESET               0x00400002u
+#define MRM_FP_SETTLE_RESET             0x00190100u
 #define MRM_EST_CFG_RESET               10u
 #define MRM_DWELL_RESET                 36000u
 #define MRM_WAKE_TIMEOUT_RESET          36000u
@@ -199,6 +204,10 @@
 #define MRM_FP_TIME_MAX_ON_MASK         0x0000FFFFu
 #define MRM_FP_TIME_HOLDOFF_SHIFT       16u
 #define MRM_FP_TIME_HOLDOFF_MASK        0xFFFF0000u
+#define MRM_FP_SETTLE_BAND_SHIFT        0u
+#define MRM_FP_SETTLE_BAND_MASK         0x00000FFFu
+#define MRM_FP_SETTLE_COUNT_SHIFT       16u
+#define MRM_FP_SETTLE_COUNT_MASK        0x00FF0000u
 
 #define MRM_EST_CFG_EST_K_SHIFT         0u
 #define MRM_EST_CFG_EST_K_MASK          0x0000001Fu
