@@ -230,70 +230,76 @@ module mrm_comp
   assign ed_new = e_in_range ? err_t'(e_sum) : e_sum[ESUM_W-1] ? err_t'(E_MIN) : err_t'(E_MAX);
 
   // Every configuration value an update uses is taken with its sample
-  err_t                   ed_r;
-  verr_t                  err_raw_r;
-  droop_t                 droop_used_r;
-  ff_t                    ff_used_r;
-  rv_t                    rv_used_r;
-  duty_t                  duty_min_r;
-  duty_t                  duty_max_r;
-  u16_t                   ss_step_r;
-  logic    [VREF_E_W-1:0] vref_e_r;
-  logic                   skip_en_r;
-  period_t                period_r;
-  logic    [  MINT_W-1:0] skip_floor_r;
-  logic                   slope_en_r;
-  u16_t                   fp_entry_r;
-  s16_t                   fp_exit_r;
-  u16_t                   fp_slope_r;
-  u16_t                   fp_max_on_r;
-  u16_t                   fp_holdoff_r;
-  logic                   trunc_r;
-  logic                   e_valid_r;
+  err_t                         ed_r;
+  verr_t                        err_raw_r;
+  droop_t                       droop_used_r;
+  ff_t                          ff_used_r;
+  rv_t                          rv_used_r;
+  duty_t                        duty_min_r;
+  duty_t                        duty_max_r;
+  u16_t                         ss_step_r;
+  logic          [VREF_E_W-1:0] vref_e_r;
+  logic                         skip_en_r;
+  period_t                      period_r;
+  logic          [  MINT_W-1:0] skip_floor_r;
+  logic                         slope_en_r;
+  u16_t                         fp_entry_r;
+  s16_t                         fp_exit_r;
+  u16_t                         fp_slope_r;
+  u16_t                         fp_max_on_r;
+  u16_t                         fp_holdoff_r;
+  settle_band_t                 settle_band_r;
+  settle_count_t                settle_count_r;
+  logic                         trunc_r;
+  logic                         e_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ed_r         <= '0;
-      err_raw_r    <= '0;
-      droop_used_r <= '0;
-      ff_used_r    <= '0;
-      rv_used_r    <= '0;
-      duty_min_r   <= '0;
-      duty_max_r   <= '0;
-      ss_step_r    <= '0;
-      vref_e_r     <= '0;
-      skip_en_r    <= 1'b0;
-      period_r     <= '0;
-      skip_floor_r <= '0;
-      slope_en_r   <= 1'b0;
-      fp_entry_r   <= '0;
-      fp_exit_r    <= '0;
-      fp_slope_r   <= '0;
-      fp_max_on_r  <= '0;
-      fp_holdoff_r <= '0;
-      trunc_r      <= 1'b0;
-      e_valid_r    <= 1'b0;
+      ed_r           <= '0;
+      err_raw_r      <= '0;
+      droop_used_r   <= '0;
+      ff_used_r      <= '0;
+      rv_used_r      <= '0;
+      duty_min_r     <= '0;
+      duty_max_r     <= '0;
+      ss_step_r      <= '0;
+      vref_e_r       <= '0;
+      skip_en_r      <= 1'b0;
+      period_r       <= '0;
+      skip_floor_r   <= '0;
+      slope_en_r     <= 1'b0;
+      fp_entry_r     <= '0;
+      fp_exit_r      <= '0;
+      fp_slope_r     <= '0;
+      fp_max_on_r    <= '0;
+      fp_holdoff_r   <= '0;
+      settle_band_r  <= '0;
+      settle_count_r <= '0;
+      trunc_r        <= 1'b0;
+      e_valid_r      <= 1'b0;
     end else begin
       e_valid_r <= (step_r == comp_step_t'(COMP_STEP_E));
       if (accept) begin
-        ed_r         <= ed_new;
-        err_raw_r    <= i_err_raw;
-        droop_used_r <= droop_r;
-        ff_used_r    <= ff_r;
-        rv_used_r    <= rv_r;
-        duty_min_r   <= i_cfg.duty_min;
-        duty_max_r   <= i_cfg.duty_max;
-        ss_step_r    <= (i_cfg.ss_step == '0) ? 16'd1 : i_cfg.ss_step;
-        vref_e_r     <= VREF_E_W'(i_cfg.vref) * VREF_E_W'(VREF_TO_E);
-        skip_en_r    <= i_cfg.skip_en;
-        period_r     <= i_cfg.period;
-        skip_floor_r <= (i_cfg.min_on == '0) ? '0 : i_cfg.min_on - 1'b1;
-        slope_en_r   <= i_cfg.slope_en;
-        fp_entry_r   <= i_cfg.fp_entry;
-        fp_exit_r    <= i_cfg.fp_exit;
-        fp_slope_r   <= i_cfg.fp_slope;
-        fp_max_on_r  <= i_cfg.fp_max_on;
-        fp_holdoff_r <= i_cfg.fp_holdoff;
+        ed_r           <= ed_new;
+        err_raw_r      <= i_err_raw;
+        droop_used_r   <= droop_r;
+        ff_used_r      <= ff_r;
+        rv_used_r      <= rv_r;
+        duty_min_r     <= i_cfg.duty_min;
+        duty_max_r     <= i_cfg.duty_max;
+        ss_step_r      <= (i_cfg.ss_step == '0) ? 16'd1 : i_cfg.ss_step;
+        vref_e_r       <= VREF_E_W'(i_cfg.vref) * VREF_E_W'(VREF_TO_E);
+        skip_en_r      <= i_cfg.skip_en;
+        period_r       <= i_cfg.period;
+        skip_floor_r   <= (i_cfg.min_on == '0) ? '0 : i_cfg.min_on - 1'b1;
+        slope_en_r     <= i_cfg.slope_en;
+        fp_entry_r     <= i_cfg.fp_entry;
+        fp_exit_r      <= i_cfg.fp_exit;
+        fp_slope_r     <= i_cfg.fp_slope;
+        fp_max_on_r    <= i_cfg.fp_max_on;
+        fp_holdoff_r   <= i_cfg.fp_holdoff;
+        settle_band_r  <= i_cfg.settle_band;
+        settle_count_r <= i_cfg.settle_count;
       end
       // Protection presents the flag of this sample from the cycle after it
       if (step_r == comp_step_t'(COMP_STEP_E)) begin
@@ -509,20 +515,22 @@ module mrm_comp
 
   // In CLOSED the target is zero, so e is the deviation taken at the sample
   mrm_comp_fast u_fast (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_clear      (loop_state != LOOP_CLOSED),
-      .i_eval       ((step_r == comp_step_t'(COMP_STEP_E)) && (mode == LOOP_CLOSED)),
-      .i_e          (ed_r),
-      .i_e_prev     (e1),
-      .i_slope_en   (slope_en_r),
-      .i_entry      (fp_entry_r),
-      .i_exit       (fp_exit_r),
-      .i_slope      (fp_slope_r),
-      .i_max_on     (fp_max_on_r),
-      .i_holdoff    (fp_holdoff_r),
-      .o_active     (fast_active),
-      .o_next_active(fast_next)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear       (loop_state != LOOP_CLOSED),
+      .i_eval        ((step_r == comp_step_t'(COMP_STEP_E)) && (mode == LOOP_CLOSED)),
+      .i_e           (ed_r),
+      .i_err_raw     (err_raw_r),
+      .i_slope_en    (slope_en_r),
+      .i_entry       (fp_entry_r),
+      .i_exit        (fp_exit_r),
+      .i_slope       (fp_slope_r),
+      .i_max_on      (fp_max_on_r),
+      .i_holdoff     (fp_holdoff_r),
+      .i_settle_band (settle_band_r),
+      .i_settle_count(settle_count_r),
+      .o_active      (fast_active),
+      .o_next_active (fast_next)
   );
 
   assign o_fast = fast_active && (loop_state == LOOP_CLOSED);
