@@ -177,6 +177,7 @@ module mrm_test_lib
   int  fp_exit;
   int  fp_slope;
   int  fp_time;
+  int  fp_settle;
   int  min_time;
   int  duty_lim;
   int  zc_th;
@@ -204,6 +205,7 @@ module mrm_test_lib
     fp_exit   = 0;
     fp_slope  = FP_OFF;
     fp_time   = 'h0040_0040;
+    fp_settle = 'h0019_0100;
     min_time  = 'h120B;
     duty_lim  = 'h4000_0000;
     zc_th     = 0;
@@ -296,6 +298,7 @@ module mrm_test_lib
     wr(A_FP_EXIT, data_t'(fp_exit) & 32'hFFFF);
     wr(A_FP_SLOPE, data_t'(fp_slope));
     wr(A_FP_TIME, data_t'(fp_time));
+    wr(A_FP_SETTLE, data_t'(fp_settle));
     wr(A_ZC_TH, data_t'(zc_th) & 32'hFFFF);
     wr(A_BAL_GAIN, data_t'(bal_gain));
     wr(A_BAL_LIM, data_t'(bal_lim));

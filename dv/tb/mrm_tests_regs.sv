@@ -26,7 +26,7 @@ module mrm_tests_regs
     data_t value;
   } reg_value_t;
 
-  localparam int N_RESET = 42;
+  localparam int N_RESET = 43;
   localparam reg_value_t RESET_TABLE[N_RESET] = '{
       '{A_ID, ID_VALUE},
       '{A_CTRL, 32'h0},
@@ -50,6 +50,7 @@ module mrm_tests_regs
       '{A_FP_EXIT, 32'h0},
       '{A_FP_SLOPE, 32'h0000_FFFF},
       '{A_FP_TIME, 32'h0040_0002},
+      '{A_FP_SETTLE, 32'h0019_0100},
       '{A_EST_CFG, 32'd10},
       '{A_HYST, 32'h0},
       '{A_DWELL, 32'd36000},
@@ -178,9 +179,9 @@ module mrm_tests_regs
       12'h02C,
       12'h04C,
       12'h07C,
-      12'h0B4,
-      12'h0B8,
       12'h0BC,
+      12'h1C8,
+      12'h3FC,
       12'h108,
       12'h1C0,
       12'h1FC,
@@ -223,6 +224,7 @@ module mrm_tests_regs
     int bad_period[4] = '{0, 359, 901, 1023};
     int bad_phase_cfg[5] = '{'hFF10, 'hFF19, 'hFF1F, 'hFF08, 'hFF98};
     int bad_est[4] = '{0, 5, 17, 31};
+    int bad_settle[5] = '{'h0019_007F, 'h0019_0201, 'h0009_0100, 'h0000_0100, 'h0019_0FFF};
 
     foreach (bad_period[k]) tb.u_lib.wr_expect(A_PERIOD, data_t'(bad_period[k]), 4'hF, RESP_SLVERR);
     tb.u_lib.rd_check(A_PERIOD, 32'd360, ALL, "PERIOD after range errors");
@@ -243,6 +245,15 @@ module mrm_tests_regs
     tb.u_lib.wr_expect(A_EST_CFG, 32'd16, 4'hF, RESP_OKAY);
     tb.u_lib.rd_check(A_EST_CFG, 32'd16, ALL, "EST_CFG 16");
     tb.u_lib.wr_expect(A_EST_CFG, 32'd10, 4'hF, RESP_OKAY);
+
+    foreach (bad_settle[k])
+      tb.u_lib.wr_expect(A_FP_SETTLE, data_t'(bad_settle[k]), 4'hF, RESP_SLVERR);
+    tb.u_lib.rd_check(A_FP_SETTLE, 32'h0019_0100, ALL, "FP_SETTLE after range errors");
+    tb.u_lib.wr_expect(A_FP_SETTLE, 32'h000A_0080, 4'hF, RESP_OKAY);
+    tb.u_lib.rd_check(A_FP_SETTLE, 32'h000A_0080, ALL, "FP_SETTLE at its lower edges");
+    tb.u_lib.wr_expect(A_FP_SETTLE, 32'h00FF_0200, 4'hF, RESP_OKAY);
+    tb.u_lib.rd_check(A_FP_SETTLE, 32'h00FF_0200, ALL, "FP_SETTLE at its upper edges");
+    tb.u_lib.wr_expect(A_FP_SETTLE, 32'h0019_0100, 4'hF, RESP_OKAY);
   endtask
 
   task automatic command_errors();

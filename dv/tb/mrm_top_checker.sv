@@ -149,7 +149,7 @@ module mrm_top_checker
   longint                  verr_port_q        [$];
   int                      verr_data_q        [$];
 
-  logic        [13*32-1:0] comp_cfg_r;
+  logic        [14*32-1:0] comp_cfg_r;
   bank_t                   bank_r;
   logic                    rail_run_r;
   logic                    rv_ok_r;
@@ -174,8 +174,9 @@ module mrm_top_checker
   logic                    lat_pending_r;
   int                      lat_age_r;
 
-  function automatic logic [13*32-1:0] comp_cfg_word();
+  function automatic logic [14*32-1:0] comp_cfg_word();
     return {
+      {4'h0, cfg.settle_band, 8'h0, cfg.settle_count},
       32'(cfg.duty_min),
       32'(cfg.duty_max),
       32'(cfg.ss_step),
@@ -198,6 +199,7 @@ module mrm_top_checker
                      int'(cfg.min_on), int'(cfg.fp_entry), int'(signed'(cfg.fp_exit)),
                      int'(cfg.fp_slope), int'(cfg.slope_en), int'(cfg.fp_max_on),
                      int'(cfg.fp_holdoff));
+    mrm_ref_comp_settle(int'(cfg.settle_band), int'(cfg.settle_count));
   endtask
 
   function automatic bit closed_state(input loop_state_e state);
