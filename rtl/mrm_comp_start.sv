@@ -438,8 +438,8 @@ module mrm_comp_start
   assert property ($rose(in_wait) |-> $past(state_r == LOOP_OFF));
   a_skip_in_soft_start :
   assert property (o_ss_skip |-> (in_open || in_ramp || in_closed));
-  a_skip_closed_from_ramp :
-  assert property (o_ss_skip && in_closed |-> $past(in_ramp || o_ss_skip));
+  a_skip_at_update :
+  assert property ($rose(o_ss_skip) |-> $past(update_done));
   a_skip_closed_set :
   assert property (update_done && (mode_r == LOOP_CLOSED) && !stopped && i_rail_run &&
       e_over_margin && i_skip_en |=> o_ss_skip);
