@@ -168,7 +168,7 @@ module tb_comp;
   longint          accepts_seen;
   bit              trunc_hold;
   int              trunc_percent;
-  logic    [179:0] cfg_sent;
+  logic    [191:0] cfg_sent;
   bit              rv_ok_next;
   bit              rv_ok_due;
   longint          timeout_due;
@@ -224,7 +224,7 @@ module tb_comp;
     drop_clr    = 1'b0;
   endtask
 
-  function automatic logic [179:0] cfg_word();
+  function automatic logic [191:0] cfg_word();
     return {
       cfg.duty_min,
       cfg.duty_max,
@@ -239,7 +239,8 @@ module tb_comp;
       cfg.fp_max_on,
       cfg.fp_holdoff,
       cfg.slope_en,
-      cfg.skip_en
+      cfg.skip_en,
+      cfg.skip_margin
     };
   endfunction
 
@@ -248,6 +249,7 @@ module tb_comp;
                      int'(cfg.ss_timeout), int'(cfg.vref), int'(cfg.skip_en), int'(cfg.period),
                      int'(cfg.min_on), int'(cfg.fp_entry), int'(cfg.fp_exit), int'(cfg.fp_slope),
                      int'(cfg.slope_en), int'(cfg.fp_max_on), int'(cfg.fp_holdoff));
+    mrm_ref_comp_skip_margin(int'(cfg.skip_margin));
     cfg_sent = cfg_word();
   endtask
 
@@ -262,23 +264,24 @@ module tb_comp;
   endtask
 
   task automatic random_cfg();
-    cfg.duty_min   = chance(50) ? 16'd0 : 16'(range(0, 3000));
-    cfg.duty_max   = chance(20) ? 16'hFFFF : 16'(range(3000, 20000));
-    cfg.ss_step    = chance(20) ? 16'hFFFF : 16'(range(1, 20000));
-    cfg.fp_entry   = chance(30) ? 16'hFFFF : 16'(range(0, 4000));
-    cfg.fp_exit    = s16_t'(range(-2000, 2000));
-    cfg.fp_slope   = chance(30) ? 16'hFFFF : 16'(range(0, 4000));
-    cfg.slope_en   = chance(50);
-    cfg.fp_max_on  = 16'(range(0, 6));
-    cfg.fp_holdoff = 16'(range(0, 6));
-    cfg.rll        = 16'(range(0, 3000));
-    cfg.ll_en      = chance(60);
-    cfg.skip_en    = chance(40);
-    cfg.period     = period_t'(range(360, 900));
-    cfg.ss_timeout = chance(40) ? 16'(range(0, 2)) : RST_SS_TIMEOUT;
-    cfg.min_on     = 8'(range(0, 40));
-    cfg.vref       = chance(5) ? 16'(range(0, 1700)) : 16'(range(1700, 12800));
-    trunc_percent  = chance(30) ? 0 : range(5, 60);
+    cfg.duty_min    = chance(50) ? 16'd0 : 16'(range(0, 3000));
+    cfg.duty_max    = chance(20) ? 16'hFFFF : 16'(range(3000, 20000));
+    cfg.ss_step     = chance(20) ? 16'hFFFF : 16'(range(1, 20000));
+    cfg.fp_entry    = chance(30) ? 16'hFFFF : 16'(range(0, 4000));
+    cfg.fp_exit     = s16_t'(range(-2000, 2000));
+    cfg.fp_slope    = chance(30) ? 16'hFFFF : 16'(range(0, 4000));
+    cfg.slope_en    = chance(50);
+    cfg.fp_max_on   = 16'(range(0, 6));
+    cfg.fp_holdoff  = 16'(range(0, 6));
+    cfg.rll         = 16'(range(0, 3000));
+    cfg.ll_en       = chance(60);
+    cfg.skip_en     = chance(40);
+    cfg.skip_margin = chance(50) ? RST_SKIP_MARGIN : margin_t'(range(1, 400));
+    cfg.period      = period_t'(range(360, 900));
+    cfg.ss_timeout  = chance(40) ? 16'(range(0, 2)) : RST_SS_TIMEOUT;
+    cfg.min_on      = 8'(range(0, 40));
+    cfg.vref        = chance(5) ? 16'(range(0, 1700)) : 16'(range(1700, 12800));
+    trunc_percent   = chance(30) ? 0 : range(5, 60);
   endtask
 
   // Designed banks for every phase count, or small random banks
@@ -946,6 +949,7 @@ module tb_comp;
     cfg.period       = RST_PERIOD;
     cfg.ss_timeout   = RST_SS_TIMEOUT;
     cfg.min_on       = RST_MIN_ON;
+    cfg.skip_margin  = RST_SKIP_MARGIN;
     rst_n            = 1'b0;
     err_raw          = '0;
     err_filt         = '0;
