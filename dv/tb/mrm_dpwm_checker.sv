@@ -27,6 +27,7 @@ module mrm_dpwm_checker
     input logic        [PH_CNT_W-1:0]               i_n_switching,
     input trim_t       [     NPH-1:0]               i_trim,
     input logic        [     NPH-1:0]               i_ramp,
+    input logic        [     NPH-1:0]               i_ramp_in,
     input logic        [     NPH-1:0]               i_period_start,
     input logic                                     i_wrap,
     input logic        [     NPH-1:0]               i_truncate,
@@ -38,6 +39,11 @@ module mrm_dpwm_checker
   localparam int LAT_OC_MAX = 5;
   localparam int HIST = 18;
 
+  // Rows of the period table (Block Specification, section 9.9)
+  localparam int ROW_OUTPUT = 3;
+  localparam int ROW_CARRIED = 6;
+  localparam int ROW_COLLECT = 7;
+
   // Slot bias correction, Block Specification section 9.8
   localparam int BIAS_SHIFT = 12;
   localparam longint BIAS_ACC_LIM = longint'(1) << 22;
@@ -48,6 +54,9 @@ module mrm_dpwm_checker
   int unsigned oncounts_checked = 0;
   int unsigned pulses_checked = 0;
   int unsigned periods_skipped = 0;
+  int unsigned carried_pulses = 0;
+  int unsigned carry_collects = 0;
+  int unsigned output_rule_skips = 0;
   int unsigned oc_strobes = 0;
   int unsigned oc_checked = 0;
 
@@ -68,6 +77,7 @@ module mrm_dpwm_checker
   int   period_ahead_now;
   logic member_now       [NPH];
   int   slot_now         [NPH];
+  logic output_skip_now  [NPH];
 
   assign master_now = int'(u_dpwm.master_cnt_r);
   assign period_now = int'(u_dpwm.period_r);
@@ -80,6 +90,7 @@ module mrm_dpwm_checker
     assign acc_now[gp] = int'(u_dpwm.g_chan[gp].u_chan.dither_acc_r);
     assign skip_now[gp] = u_dpwm.g_chan[gp].u_chan.skip_r;
     assign member_now[gp] = u_dpwm.switch_r[gp];
+    assign output_skip_now[gp] = u_dpwm.o_output_skip[gp];
     assign slot_now[gp] = int'(u_dpwm.slot_r[gp]);
   end
 
@@ -247,7 +258,6 @@ module mrm_dpwm_checker
   int     corr_hist    [ NPH] [HIST];
   longint bias_acc_r   [ NPH];
   int     chan_acc_r   [ NPH];
-  bit     forced_prev_r[ NPH];
   longint last_start_r [ NPH];
   int     last_on_r    [ NPH];
   bit     last_real_r  [ NPH];
@@ -257,8 +267,31 @@ module mrm_dpwm_checker
   bit     disturbed_r  [ NPH];
   bit     skipped_r    [ NPH];
 
+  // Short-pulse carry, DCM flags and the period-table inputs of the cycle before
+  int          carry_r      [NPH];
+  bit          dcm_r        [NPH];
+  bit          oc_hold_prev_r  [NPH];
+  bit          ramp_in_prev_r  [NPH];
+  bit          member_prev_r   [NPH];
+  bit          ss_skip_prev_r;
+  bit          skip_mode_prev_r;
+  loop_state_e loop_prev_r;
+
   function automatic bit skip_mode_now();
     return i_cfg.skip_en || (i_loop_state inside {LOOP_WAIT, LOOP_SS, LOOP_SS_CLOSED});
+  endfunction
+
+  // The carry is cleared after a cycle with skip mode off, the loop OFF or the
+  // phase outside the switching set
+  function automatic bit carry_clear_prev(input int p);
+    return !skip_mode_prev_r || loop_prev_r == LOOP_OFF || !member_prev_r[p];
+  endfunction
+
+  function automatic int member_mask(input bit prev);
+    int mask;
+    mask = 0;
+    for (int q = 0; q < NPH; q++) if (prev ? member_prev_r[q] : member_now[q]) mask |= 1 << q;
+    return mask;
   endfunction
 
   function automatic int clamp_dp(input int value);
@@ -398,6 +431,12 @@ module mrm_dpwm_checker
     bit dup;
     bit forced;
     int periods[WRAP_LAG+2];
+    bit hold_opt[2];
+    bit open_opt[2];
+    bit rule_opt[2];
+    int dcm_mask;
+    int carry_out;
+    int row;
 
     c = i_cycle;
     if (in_reset()) begin
@@ -416,13 +455,20 @@ module mrm_dpwm_checker
           corr_hist[p][k] = 0;
         end
         chan_acc_r[p]    = 0;
-        forced_prev_r[p] = 0;
         last_start_r[p]  = -1;
         last_real_r[p]   = 0;
         pulse_wait_r[p]  = 0;
         disturbed_r[p]   = 0;
         skipped_r[p]     = 0;
+        carry_r[p]        = 0;
+        dcm_r[p]          = 0;
+        oc_hold_prev_r[p] = 0;
+        ramp_in_prev_r[p] = 0;
+        member_prev_r[p]  = 0;
       end
+      ss_skip_prev_r   = 0;
+      skip_mode_prev_r = 0;
+      loop_prev_r      = LOOP_OFF;
     end else begin
       // Histories, newest first
       for (int k = HIST - 1; k > 0; k--) begin
@@ -508,7 +554,7 @@ module mrm_dpwm_checker
 
       for (int p = 0; p < NPH; p++) begin
         disturb = i_fast || i_truncate[p] || i_oc_hold[p] || i_force_low[p] || !i_drive_ok[p] ||
-                  i_ss_skip || !i_phase_en[p];
+                  (i_loop_state == LOOP_SS && i_ss_skip) || !i_phase_en[p];
         if (disturb) disturbed_r[p] = 1;
 
         // dp from a recent duty, bias correction and trim
@@ -539,10 +585,28 @@ module mrm_dpwm_checker
                     last_on_r[p]
                     ));
           end
-          forced     = i_ss_skip || i_oc_hold[p];
-          found      = 0;
-          on         = 0;
-          skipped    = 0;
+          // Period-table inputs from the cycle before the start, or from the
+          // start cycle itself where a register stage moves them by one
+          hold_opt[0] = oc_hold_prev_r[p];
+          hold_opt[1] = i_oc_hold[p];
+          open_opt[0] = loop_prev_r == LOOP_SS && ss_skip_prev_r;
+          open_opt[1] = i_loop_state == LOOP_SS && i_ss_skip;
+          dcm_mask    = 0;
+          for (int q = 0; q < NPH; q++)
+          if (q == p ? prev_pwm_r[p] == PWM_TRI : dcm_r[q]) dcm_mask |= 1 << q;
+          rule_opt[0] = mrm_ref_output_rule(int'(skip_mode_prev_r), int'(loop_prev_r),
+                                            int'(ss_skip_prev_r), int'(ramp_in_prev_r[p]),
+                                            member_mask(1), dcm_mask) != 0;
+          rule_opt[1] = mrm_ref_output_rule(int'(skip_mode_now()), int'(i_loop_state),
+                                            int'(i_ss_skip), int'(i_ramp_in[p]), member_mask(0),
+                                            dcm_mask) != 0;
+          forced      = hold_opt[0] || hold_opt[1] || open_opt[0] || open_opt[1] ||
+              rule_opt[0] || rule_opt[1];
+          found       = 0;
+          on          = 0;
+          skipped     = 0;
+          carry_out   = carry_r[p];
+          row         = 0;
 
           // Candidates over the dp, skip mode and period of the last HIST cycles
           periods[0] = period_now;
@@ -559,38 +623,58 @@ module mrm_dpwm_checker
               if (!seen) continue;
               for (int q = 0; q < WRAP_LAG + 2 && !found; q++) begin
                 if (q > 0 && periods[q] == periods[0]) continue;
-                on = mrm_ref_oncount(
-                  dp_hist[p][k],
-                  periods[q],
-                  chan_acc_r[p],
-                  int'(i_cfg.min_on),
-                  int'(i_cfg.min_off),
-                  s,
-                  acc_out,
-                  skipped
-                );
-                if (acc_now[p] != acc_out) continue;
-                if (forced_prev_r[p] && forced) found = skip_now[p];
-                else if (!forced_prev_r[p] && !forced)
-                  found = (int'(skip_now[p]) == skipped) && (skipped != 0 || on_now[p] == on);
-                else found = (skip_now[p] || on_now[p] == on);
+                for (int v = 0; v < 8 && !found; v++) begin
+                  on = mrm_ref_pulse(
+                    dp_hist[p][k],
+                    periods[q],
+                    chan_acc_r[p],
+                    carry_r[p],
+                    int'(i_cfg.min_on),
+                    int'(i_cfg.min_off),
+                    s,
+                    int'(hold_opt[v%2]),
+                    int'(open_opt[(v/2)%2]),
+                    int'(rule_opt[v/4]),
+                    acc_out,
+                    carry_out,
+                    skipped,
+                    row
+                  );
+                  found = acc_now[p] == acc_out && int'(skip_now[p]) == skipped &&
+                      (skipped != 0 || on_now[p] == on) &&
+                      output_skip_now[p] == (row == ROW_OUTPUT);
+                end
               end
             end
           end
           check(found, $sformatf(
-                "phase %0d period start: on %0d acc %0d skip %0b, model on %0d acc %0d skip %0d (dp %0d acc in %0d P %0d forced %0b)",
+                "phase %0d period start: on %0d acc %0d skip %0b output skip %0b, model on %0d acc %0d skip %0d row %0d (dp %0d acc in %0d carry %0d P %0d hold %0b%0b open %0b%0b rule %0b%0b)",
                 p,
                 on_now[p],
                 acc_now[p],
                 skip_now[p],
+                output_skip_now[p],
                 on,
                 acc_out,
                 skipped,
+                row,
                 dp_hist[p][0],
                 chan_acc_r[p],
+                carry_r[p],
                 period_now,
-                forced
+                hold_opt[0],
+                hold_opt[1],
+                open_opt[0],
+                open_opt[1],
+                rule_opt[0],
+                rule_opt[1]
                 ));
+          if (found) begin
+            carry_r[p] = carry_out;
+            if (row == ROW_CARRIED) carried_pulses++;
+            if (row == ROW_COLLECT) carry_collects++;
+            if (row == ROW_OUTPUT) output_rule_skips++;
+          end
           oncounts_checked++;
           chan_acc_r[p] = acc_now[p];
           skipped_r[p]  = skip_now[p];
@@ -601,7 +685,7 @@ module mrm_dpwm_checker
           pulse_start_r[p] = c;
           pulse_wait_r[p]  = !skipped_r[p];
           last_start_r[p]  = c;
-          disturbed_r[p]   = disturb || forced;
+          disturbed_r[p]   = disturb || (found ? row == 1 || row == 2 : forced);
         end
 
         // Pulse width against the on-count, HIGH from the period start or one cycle later
@@ -629,8 +713,22 @@ module mrm_dpwm_checker
           check(0, $sformatf("phase %0d HIGH in a skipped period", p));
           skipped_r[p] = 0;
         end
-        forced_prev_r[p] = i_ss_skip || i_oc_hold[p];
+        if (output_skip_now[p] && !i_period_start[p])
+          check(0, $sformatf("phase %0d output-rule skip outside a period start", p));
       end
+
+      // Carry clear, DCM flags and the inputs of this cycle for the next one
+      for (int p = 0; p < NPH; p++) begin
+        if (carry_clear_prev(p)) carry_r[p] = 0;
+        if (!member_now[p]) dcm_r[p] = 0;
+        else if (i_period_start[p]) dcm_r[p] = prev_pwm_r[p] == PWM_TRI;
+        oc_hold_prev_r[p] = i_oc_hold[p];
+        ramp_in_prev_r[p] = i_ramp_in[p];
+        member_prev_r[p]  = member_now[p];
+      end
+      ss_skip_prev_r   = i_ss_skip;
+      skip_mode_prev_r = skip_mode_now();
+      loop_prev_r      = i_loop_state;
     end
   end
 

@@ -149,7 +149,7 @@ module mrm_top_checker
   longint                  verr_port_q        [$];
   int                      verr_data_q        [$];
 
-  logic        [14*32-1:0] comp_cfg_r;
+  logic        [15*32-1:0] comp_cfg_r;
   bank_t                   bank_r;
   logic                    rail_run_r;
   logic                    rv_ok_r;
@@ -174,8 +174,9 @@ module mrm_top_checker
   logic                    lat_pending_r;
   int                      lat_age_r;
 
-  function automatic logic [14*32-1:0] comp_cfg_word();
+  function automatic logic [15*32-1:0] comp_cfg_word();
     return {
+      32'(cfg.skip_margin),
       {4'h0, cfg.settle_band, 8'h0, cfg.settle_count},
       32'(cfg.duty_min),
       32'(cfg.duty_max),
@@ -200,6 +201,7 @@ module mrm_top_checker
                      int'(cfg.fp_slope), int'(cfg.slope_en), int'(cfg.fp_max_on),
                      int'(cfg.fp_holdoff));
     mrm_ref_comp_settle(int'(cfg.settle_band), int'(cfg.settle_count));
+    mrm_ref_comp_skip_margin(int'(cfg.skip_margin));
   endtask
 
   function automatic bit closed_state(input loop_state_e state);
@@ -646,6 +648,10 @@ module mrm_top_checker
   // ---------------------------------------------------------------------------
   // DPWM
   // ---------------------------------------------------------------------------
+  logic [NPH-1:0] ramp_in_mask;
+
+  always_comb for (int p = 0; p < NPH; p++) ramp_in_mask[p] = phase_state[p] == PH_RAMP_IN;
+
   mrm_dpwm_checker u_dpwm_check (
       .i_clk         (i_clk),
       .i_rst_n       (rst_n),
@@ -666,6 +672,7 @@ module mrm_top_checker
       .i_n_switching (n_switching),
       .i_trim        (trim),
       .i_ramp        (ramp),
+      .i_ramp_in     (ramp_in_mask),
       .i_period_start(period_start),
       .i_wrap        (wrap),
       .i_truncate    (truncate),

@@ -151,6 +151,8 @@ module tb;
   mrm_tests_hint_rules u_rules (.i_clk(i_clk));
 
   mrm_tests_startup u_start (.i_clk(i_clk));
+
+  mrm_tests_light u_light (.i_clk(i_clk));
 `endif
 
   // ---------------------------------------------------------------------------
@@ -234,6 +236,9 @@ module tb;
       "overload_step":     return 600_000;
       "spread_nobal":      return 1_200_000;
       "edge_settings":     return 800_000;
+      "fp_release":        return 900_000;
+      "skip_add":          return 700_000;
+      "skip_two":          return 400_000;
       default:        return 100_000;
     endcase
   endfunction
@@ -307,6 +312,9 @@ module tb;
       "hint_lead":    u_rules.hint_lead();
       "hint_reserve": u_rules.hint_reserve();
       "auto_entry":   u_rules.auto_entry();
+      "fp_release":   u_light.fp_release();
+      "skip_add":     u_light.skip_add();
+      "skip_two":     u_light.skip_two();
       default:
       if (u_prot.own_test(test_name)) u_prot.run(test_name);
       else if (u_start.own_test(test_name)) u_start.run(test_name);

@@ -1,0 +1,388 @@
+// =============================================================================
+// mrm_tests_light.sv : light-load pulse and fast-path release tests
+// =============================================================================
+
+module mrm_tests_light
+  import mrm_pkg::*;
+  import mrm_reg_pkg::*;
+  import mrm_dpi_pkg::*;
+  import mrm_tb_pkg::*;
+(
+    input logic i_clk
+);
+
+  // ---------------------------------------------------------------------------
+  // Plant and units
+  // ---------------------------------------------------------------------------
+  localparam real VREF_V = 0.75;
+  localparam real CYCLES_PER_US = 360.0;
+  localparam real RAIL_UP_US = 800.0;
+  localparam int ZC_TH_QUARTER_A = 16;
+  localparam int RLL_0P2_MOHM = 205;
+
+  // ---------------------------------------------------------------------------
+  // Fast-path settings and figures
+  // ---------------------------------------------------------------------------
+  // Both triggers on, at the settings that cycled before the settle count
+  localparam int FP_ENTRY_BOTH = 2560;
+  localparam int FP_EXIT_BOTH = 640;
+  localparam int FP_SLOPE_BOTH = 192;
+  localparam int FP_MAX_ON_BOTH = 2;
+  localparam int FP_HOLDOFF_BOTH = 32;
+  localparam int SETTLE_BAND_DEFAULT = 256;
+
+  localparam real RELEASE_HIGH_A = 240.0;
+  localparam real STEP_FROM_A = 40.0;
+  localparam real STEP_TO_A = 200.0;
+  localparam real EDGE_SLEW_A_PER_US = 1000.0;
+  localparam real SLOW_SLEW_A_PER_US = 5.0;
+  localparam real LOAD_SETTLE_US = 200.0;
+  localparam real RELEASE_WATCH_US = 300.0;
+  localparam real STEP_WATCH_US = 20.0;
+  localparam int STEP_SAMPLES_MAX = 2;
+
+  // ---------------------------------------------------------------------------
+  // Light-load settings and limits
+  // ---------------------------------------------------------------------------
+  localparam int BAL_KP = 1024;
+  localparam int BAL_KI = 4096;
+  localparam int BAL_LIM = 64;
+  localparam real SHARE_LIMIT_PCT = 3.0;
+  localparam real SHARE_WINDOW_US = 100.0;
+  localparam real ADD_AT_A = 130.0;
+  localparam real LIGHT_START_A = 5.0;
+  localparam real RISE_SLEW_A_PER_US = 1.0;
+  localparam real BALANCE_SETTLE_US = 200.0;
+  localparam real PER_PHASE_A = 5.0;
+  localparam int FIRE_WINDOWS = 10;
+  localparam real FIRE_WINDOW_US = 20.0;
+
+  function automatic longint now();
+    return tb.cycle;
+  endfunction
+
+  function automatic int cycles(input real us);
+    return int'(us * CYCLES_PER_US);
+  endfunction
+
+  // AVG_SHIFT from 8 x 2^AVG_SHIFT >= 2 P (Block Specification, section 8.7)
+  function automatic int avg_shift_for(input int period);
+    int shift;
+    shift = 6;
+    while (8 * (1 << shift) < 2 * period) shift++;
+    return shift;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Monitors
+  // ---------------------------------------------------------------------------
+  int unsigned fast_rises = 0;
+  int unsigned samples = 0;
+  int unsigned output_skips[NPH];
+  int unsigned pulses[NPH];
+  bit          share_on = 0;
+  real         share_sum[NPH];
+  longint      share_count;
+  real         vout_min;
+  real         vout_max;
+  logic        fast_r = 1'b0;
+  pwm_e        pwm_r[NPH];
+
+  initial
+    for (int p = 0; p < NPH; p++) begin
+      output_skips[p] = 0;
+      pulses[p]       = 0;
+      pwm_r[p]        = PWM_TRI;
+    end
+
+  always @(posedge i_clk) begin
+    real v;
+    if (tb.u_dut.fast && !fast_r) fast_rises++;
+    fast_r = tb.u_dut.fast;
+    if (tb.i_verr_valid) samples++;
+    v = mrm_plant_get("vout");
+    if (v < vout_min) vout_min = v;
+    if (v > vout_max) vout_max = v;
+    for (int p = 0; p < NPH; p++) begin
+      if (tb.u_dut.u_dpwm.o_output_skip[p]) output_skips[p]++;
+      if (tb.o_pwm[p] == PWM_HIGH && pwm_r[p] != PWM_HIGH) pulses[p]++;
+      pwm_r[p] = tb.o_pwm[p];
+      if (share_on) share_sum[p] += mrm_plant_get(tb.u_lib.il_name[p]);
+    end
+    if (share_on) share_count++;
+  end
+
+  task automatic vout_reset();
+    vout_min = 1.0e9;
+    vout_max = -1.0e9;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Shared steps
+  // ---------------------------------------------------------------------------
+  task automatic rail_start(output bit ok);
+    data_t data;
+    int polls;
+    polls = 0;
+    do begin
+      tb.u_lib.rd(A_STATUS, data);
+      if (data[4]) tb.u_lib.wait_cycles(100);
+      polls++;
+    end while (data[4] && polls < 100);
+    check(!data[4], "STATUS VIN_UV still set before RAIL_EN");
+    tb.u_lib.wr(A_CTRL, tb.u_lib.ctrl_word(1));
+    tb.u_lib.wait_loop_state(LOOP_CLOSED, RAIL_UP_US, ok);
+    check(ok, $sformatf("loop not CLOSED within %.0f us of RAIL_EN", RAIL_UP_US));
+  endtask
+
+  task automatic set_balance(input int period);
+    tb.u_lib.bal_gain  = (BAL_KI << 16) | BAL_KP;
+    tb.u_lib.bal_lim   = BAL_LIM;
+    tb.u_lib.sense_cfg = (tb.u_lib.sense_cfg & ~'hF) | avg_shift_for(period);
+  endtask
+
+  task automatic check_model(input string what);
+    longint model_updates;
+    model_updates = mrm_ref_comp_get("updates");
+    check(model_updates > 0 && tb.u_dut.u_checker.updates_checked + 1 >= model_updates, $sformatf(
+          "%s: %0d updates checked against the model, model ran %0d",
+          what,
+          tb.u_dut.u_checker.updates_checked,
+          model_updates
+          ));
+  endtask
+
+  // Mean phase currents of the phases in mask over a window, worst deviation in percent
+  task automatic measure_sharing(input string what, input logic [NPH-1:0] mask, output real worst);
+    real mean;
+    real il[NPH];
+    real dev;
+    int count;
+    string text;
+    for (int p = 0; p < NPH; p++) share_sum[p] = 0.0;
+    share_count = 0;
+    share_on = 1;
+    tb.u_lib.wait_us(SHARE_WINDOW_US);
+    share_on = 0;
+    mean  = 0.0;
+    count = 0;
+    for (int p = 0; p < NPH; p++) begin
+      il[p] = share_sum[p] / real'(share_count);
+      if (mask[p]) begin
+        mean += il[p];
+        count++;
+      end
+    end
+    mean  = mean / real'(count);
+    worst = 0.0;
+    text  = "";
+    for (int p = 0; p < NPH; p++) begin
+      if (!mask[p]) continue;
+      dev  = (il[p] - mean) / mean * 100.0;
+      text = {text, $sformatf(" %.2f", il[p])};
+      if (dev < 0.0) dev = -dev;
+      if (dev > worst) worst = dev;
+    end
+    $display("figure: %s: per-phase mean %.2f A, worst deviation %.2f %%, phases (A)%s", what, mean,
+             worst, text);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // fp_release: no fast-path entry after a release, entry on a later step
+  // ---------------------------------------------------------------------------
+  task automatic release_once(input string what, input real to_amps);
+    int rises_before;
+    rises_before = fast_rises;
+    vout_reset();
+    tb.u_lib.set_load(to_amps, EDGE_SLEW_A_PER_US, 0);
+    tb.u_lib.wait_us(RELEASE_WATCH_US);
+    $display("figure: %s: release %.0f to %.0f A, Vout %.4f..%.4f V, %0d fast-path entries",
+             what, RELEASE_HIGH_A, to_amps, vout_min, vout_max, fast_rises - rises_before);
+    check(fast_rises == rises_before, $sformatf(
+          "%s: %0d fast-path entries after the release to %.0f A",
+          what,
+          fast_rises - rises_before,
+          to_amps
+          ));
+  endtask
+
+  task automatic fp_release();
+    bit ok;
+    int settle_count;
+    int rises_before;
+    int samples_before;
+    int step_samples;
+    longint step_at;
+    longint deadline;
+    int slope;
+    int armed;
+    int e_value;
+    string what;
+
+    tb.u_lib.set_defaults();
+    tb.u_lib.n_phase  = 8;
+    tb.u_lib.period   = tb.u_loop.arg_int("PERIOD", 900);
+    tb.u_lib.vin      = tb.u_loop.arg_real("VIN", 13.2);
+    tb.u_lib.ll_en    = tb.u_loop.arg_int("LL", 0) != 0;
+    tb.u_lib.rll      = RLL_0P2_MOHM;
+    tb.u_lib.fp_entry = FP_ENTRY_BOTH;
+    tb.u_lib.fp_exit  = FP_EXIT_BOTH;
+    tb.u_lib.fp_slope = FP_SLOPE_BOTH;
+    tb.u_lib.slope_en = 1;
+    tb.u_lib.fp_time  = (FP_HOLDOFF_BOTH << 16) | FP_MAX_ON_BOTH;
+
+    // The smallest count that covers one switching period at a 10 MHz ADC
+    settle_count = (tb.u_lib.period <= 360) ? 10 : 25;
+    tb.u_lib.fp_settle = (settle_count << 16) | SETTLE_BAND_DEFAULT;
+    what = $sformatf("fp_release P %0d, Vin %.1f V, LL %0d, SETTLE_COUNT %0d", tb.u_lib.period,
+                     tb.u_lib.vin, tb.u_lib.ll_en, settle_count);
+    $display("%s", what);
+    tb.u_lib.configure();
+    rail_start(ok);
+    if (!ok) return;
+
+    tb.u_lib.set_load(RELEASE_HIGH_A, SLOW_SLEW_A_PER_US, 1);
+    tb.u_lib.wait_us(LOAD_SETTLE_US);
+    release_once(what, 120.0);
+
+    tb.u_lib.set_load(RELEASE_HIGH_A, SLOW_SLEW_A_PER_US, 1);
+    tb.u_lib.wait_us(LOAD_SETTLE_US);
+    release_once(what, STEP_FROM_A);
+
+    // Step after the release, with the slope trigger armed again
+    check(mrm_ref_comp_get("settle") >= settle_count, $sformatf(
+          "%s: stimulus: settle count %0d below %0d before the step",
+          what,
+          mrm_ref_comp_get("settle"),
+          settle_count
+          ));
+    rises_before   = fast_rises;
+    samples_before = samples;
+    vout_reset();
+    step_at = now();
+    tb.u_lib.set_load(STEP_TO_A, EDGE_SLEW_A_PER_US, 0);
+    deadline = step_at + cycles(STEP_WATCH_US);
+    while (fast_rises == rises_before && now() < deadline) @(posedge i_clk);
+    step_samples = samples - samples_before;
+    slope   = int'(mrm_ref_comp_get("slope"));
+    armed   = int'(mrm_ref_comp_get("armed"));
+    e_value = int'(mrm_ref_comp_get("e"));
+    tb.u_lib.wait_us(STEP_WATCH_US);
+    $display(
+        "figure: %s: step %.0f to %.0f A entered after %0d samples (slope %0d, armed %0d, e %0d), Vout min %.4f V, strobe to o_fast at most %0d cycles",
+        what, STEP_FROM_A, STEP_TO_A, step_samples, slope, armed, e_value, vout_min,
+        tb.u_dut.u_checker.lat_fast_max);
+    check(fast_rises > rises_before, $sformatf("%s: no fast-path entry on the step", what));
+    check(step_samples <= STEP_SAMPLES_MAX, $sformatf(
+          "%s: entry %0d samples after the step starts", what, step_samples));
+    check(armed != 0 && slope > FP_SLOPE_BOTH, $sformatf(
+          "%s: the step entered without the slope trigger (slope %0d, armed %0d)",
+          what,
+          slope,
+          armed
+          ));
+    tb.u_lib.wait_us(100.0);
+    tb.u_lib.check_no_fault(what);
+    check_model(what);
+    tb.u_loop.report_checker();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // skip_add: skip mode through the CCM boundary, a fourth phase added at 130 A
+  // ---------------------------------------------------------------------------
+  task automatic skip_add();
+    bit ok;
+    real worst;
+    longint deadline;
+    int skips_before[NPH];
+    string text;
+
+    tb.u_lib.set_defaults();
+    tb.u_lib.n_phase   = 4;
+    tb.u_lib.populated = 'hF;
+    tb.u_lib.period    = 900;
+    tb.u_lib.zc_th     = ZC_TH_QUARTER_A;
+    set_balance(900);
+    tb.u_hint.inject_mismatch();
+    tb.u_lib.configure();
+    rail_start(ok);
+    if (!ok) return;
+    tb.u_lib.calibrate_imon(24.0, 120.0);
+
+    // Three phases in skip mode at light load, then a slow rise into CCM
+    tb.u_lib.set_load(LIGHT_START_A, SLOW_SLEW_A_PER_US, 1);
+    tb.u_lib.wr(A_PHASE_CFG, data_t'((tb.u_lib.populated << 8) | (tb.u_lib.n_min << 4) | 3));
+    tb.u_lib.skip_en = 1;
+    tb.u_lib.wr(A_CTRL, tb.u_lib.ctrl_word(1));
+    tb.u_lib.wait_us(LOAD_SETTLE_US);
+    tb.u_lib.set_load(ADD_AT_A, RISE_SLEW_A_PER_US, 1);
+    tb.u_lib.wait_us(LOAD_SETTLE_US);
+    measure_sharing("skip_add three phases at 130 A", 4'h7, worst);
+
+    // Fourth phase
+    for (int p = 0; p < NPH; p++) skips_before[p] = output_skips[p];
+    tb.u_lib.wr(A_PHASE_CFG, data_t'((tb.u_lib.populated << 8) | (tb.u_lib.n_min << 4) | 4));
+    deadline = now() + cycles(100.0);
+    while (tb.u_dut.rank_on_full[3] !== 1'b1 && now() < deadline) tb.u_lib.wait_us(2.0);
+    check(tb.u_dut.rank_on_full[3] === 1'b1, "skip_add: phase 3 not ON within 100 us of the add");
+    tb.u_lib.wait_us(BALANCE_SETTLE_US);
+    measure_sharing("skip_add four phases at 130 A", 4'hF, worst);
+    text = "";
+    for (int p = 0; p < 4; p++) text = {text, $sformatf(" %0d", output_skips[p] - skips_before[p])};
+    $display("figure: skip_add: output-rule skips per phase after the add%s, pulses of phase 3 %0d",
+             text, pulses[3]);
+    check(worst <= SHARE_LIMIT_PCT, $sformatf(
+          "skip_add: phase current %.2f %% from the mean of four phases at 130 A", worst));
+    tb.u_lib.check_no_fault("end of skip_add");
+    check_model("skip_add");
+    tb.u_loop.report_checker();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // skip_two: two phases at 5 A each in skip mode, both firing
+  // ---------------------------------------------------------------------------
+  task automatic skip_two();
+    bit ok;
+    int before[NPH];
+    int idle_windows[NPH];
+    real worst;
+    string text;
+
+    tb.u_lib.set_defaults();
+    tb.u_lib.n_phase   = 2;
+    tb.u_lib.populated = 'h3;
+    tb.u_lib.period    = tb.u_loop.arg_int("PERIOD", 900);
+    tb.u_lib.skip_en   = 1;
+    tb.u_lib.zc_th     = ZC_TH_QUARTER_A;
+    tb.u_lib.configure();
+    rail_start(ok);
+    if (!ok) return;
+    tb.u_lib.set_load(2.0 * PER_PHASE_A, SLOW_SLEW_A_PER_US, 1);
+    tb.u_lib.wait_us(LOAD_SETTLE_US);
+
+    for (int p = 0; p < 2; p++) idle_windows[p] = 0;
+    for (int w = 0; w < FIRE_WINDOWS; w++) begin
+      for (int p = 0; p < 2; p++) before[p] = pulses[p];
+      tb.u_lib.wait_us(FIRE_WINDOW_US);
+      for (int p = 0; p < 2; p++) if (pulses[p] == before[p]) idle_windows[p]++;
+    end
+    measure_sharing("skip_two at 5 A per phase", 2'h3, worst);
+    text = "";
+    for (int p = 0; p < 2; p++)
+      text = {text, $sformatf(" phase %0d: %0d pulses, %0d output-rule skips, %0d idle windows;",
+                              p, pulses[p], output_skips[p], idle_windows[p])};
+    $display("figure: skip_two P %0d:%s", tb.u_lib.period, text);
+    for (int p = 0; p < 2; p++)
+      check(idle_windows[p] == 0, $sformatf(
+            "skip_two: phase %0d fired in no pulse in %0d of %0d windows of %.0f us",
+            p,
+            idle_windows[p],
+            FIRE_WINDOWS,
+            FIRE_WINDOW_US
+            ));
+    tb.u_lib.check_no_fault("end of skip_two");
+    check_model("skip_two");
+    tb.u_loop.report_checker();
+  endtask
+
+endmodule
