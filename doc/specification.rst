@@ -1249,7 +1249,11 @@ that it was skipped or not driven, and it is cleared otherwise. For phase p
 itself the rule uses the value being taken at this start. The flag is held
 between period starts and cleared in every cycle in which the phase is not in
 the switching set, so that a phase that has joined counts as continuous until
-its first period start. A phase in RAMP_IN is exempt from the rule because it
+its first period start. Both clears win over a period start in the same cycle.
+A phase that joins in slot 0 starts in the wrap cycle, whose decision cycle
+still belongs to the previous master period, so that start leaves its flag
+and k at zero, and the rule at that start takes the switching set of the
+previous master period. A phase in RAMP_IN is exempt from the rule because it
 has no current yet and would otherwise be held off by the ripple of the
 others, but its flag still counts for the others. The rule is therefore off
 while any switching phase is in continuous conduction.
