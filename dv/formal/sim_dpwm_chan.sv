@@ -113,17 +113,17 @@ module sim_dpwm_chan;
         next_dp       = duty_t'($urandom);
         next_frac     = duty_t'($urandom);
       end
-      skip_mode = flip(skip_mode, 400);
+      skip_mode  = flip(skip_mode, 400);
       open_skip  = flip(open_skip, open_skip ? 20 : 2000);
       rule_armed = flip(rule_armed, rule_armed ? 20 : 1000);
       rail_off   = flip(rail_off, rail_off ? 50 : 5000);
-      fast      = flip(fast, fast ? 30 : 300);
-      member    = flip(member, member ? 3000 : 100);
-      drive_ok  = flip(drive_ok, drive_ok ? 1500 : 10);
-      truncate  = flip(truncate, truncate ? 8 : 150);
-      oc_hold   = flip(oc_hold, oc_hold ? 20 : 400);
-      force_low = flip(force_low, force_low ? 20 : 1500);
-      zc        = ($urandom % 12) == 0;
+      fast       = flip(fast, fast ? 30 : 300);
+      member     = flip(member, member ? 3000 : 100);
+      drive_ok   = flip(drive_ok, drive_ok ? 1500 : 10);
+      truncate   = flip(truncate, truncate ? 8 : 150);
+      oc_hold    = flip(oc_hold, oc_hold ? 20 : 400);
+      force_low  = flip(force_low, force_low ? 20 : 1500);
+      zc         = ($urandom % 12) == 0;
       @(negedge clk);
     end
     rst_n = 1'b1;
