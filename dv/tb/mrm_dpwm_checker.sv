@@ -648,7 +648,7 @@ module mrm_dpwm_checker
             end
           end
           check(found, $sformatf(
-                "phase %0d period start: on %0d acc %0d skip %0b output skip %0b, model on %0d acc %0d skip %0d row %0d (dp %0d acc in %0d carry %0d P %0d hold %0b%0b open %0b%0b rule %0b%0b)",
+                "phase %0d period start: on %0d acc %0d skip %0b output skip %0b, model on %0d acc %0d skip %0d row %0d (dp %0d acc in %0d carry %0d P %0d hold %0b%0b open %0b%0b rule %0b%0b, DCM 0x%0h, set 0x%0h/0x%0h, RAMP_IN %0b%0b, loop %0d/%0d, ss_skip %0b%0b)",
                 p,
                 on_now[p],
                 acc_now[p],
@@ -667,7 +667,16 @@ module mrm_dpwm_checker
                 open_opt[0],
                 open_opt[1],
                 rule_opt[0],
-                rule_opt[1]
+                rule_opt[1],
+                dcm_mask,
+                member_mask(1),
+                member_mask(0),
+                ramp_in_prev_r[p],
+                i_ramp_in[p],
+                loop_prev_r,
+                i_loop_state,
+                ss_skip_prev_r,
+                i_ss_skip
                 ));
           if (found) begin
             carry_r[p] = carry_out;

@@ -343,7 +343,7 @@ module mrm_tests_light
   // ---------------------------------------------------------------------------
   task automatic skip_two();
     bit ok;
-    int before[NPH];
+    int pulses_before[NPH];
     int idle_windows[NPH];
     real worst;
     string text;
@@ -362,9 +362,9 @@ module mrm_tests_light
 
     for (int p = 0; p < 2; p++) idle_windows[p] = 0;
     for (int w = 0; w < FIRE_WINDOWS; w++) begin
-      for (int p = 0; p < 2; p++) before[p] = pulses[p];
+      for (int p = 0; p < 2; p++) pulses_before[p] = pulses[p];
       tb.u_lib.wait_us(FIRE_WINDOW_US);
-      for (int p = 0; p < 2; p++) if (pulses[p] == before[p]) idle_windows[p]++;
+      for (int p = 0; p < 2; p++) if (pulses[p] == pulses_before[p]) idle_windows[p]++;
     end
     measure_sharing("skip_two at 5 A per phase", 2'h3, worst);
     text = "";

@@ -453,6 +453,7 @@ module mrm_tests_protect
   longint      oc_t0             [NPH];
   int          oc_lat_max        [NPH];
   int unsigned oc_lat_count      [NPH];
+  int unsigned oc_over_strobes   [NPH];
   int unsigned oc_lat_errors = 0;
   real         il_over_max       [NPH];
   real         il_peak           [NPH];
@@ -463,6 +464,7 @@ module mrm_tests_protect
       oc_t0[p]        = -1;
       oc_lat_max[p]   = 0;
       oc_lat_count[p] = 0;
+      oc_over_strobes[p] = 0;
       il_over_max[p]  = -1.0e9;
       il_peak[p]      = -1.0e9;
       oc_periods[p]   = 0;
@@ -493,8 +495,10 @@ module mrm_tests_protect
           oc_t0[p] = -1;
         end
         if (tb.i_imon_valid[p] && tb.i_imon_data[p] >= tb.u_dut.cfg.oc_limit[p] &&
-            tb.o_pwm[p] == PWM_HIGH && oc_t0[p] < 0 && high_len[p] >= int'(tb.u_dut.cfg.min_on))
-          oc_t0[p] = now();
+            tb.o_pwm[p] == PWM_HIGH && high_len[p] >= int'(tb.u_dut.cfg.min_on)) begin
+          oc_over_strobes[p]++;
+          if (oc_t0[p] < 0) oc_t0[p] = now();
+        end
         if (il_watch[p]) begin
           il = mrm_plant_get(tb.u_lib.il_name[p]);
           if (il > il_peak[p]) il_peak[p] = il;
@@ -2375,6 +2379,27 @@ module mrm_tests_protect
   // ---------------------------------------------------------------------------
   // imon_same_cycle: all eight channels strobe together
   // ---------------------------------------------------------------------------
+  // How many strobes land over the limit depends on where the plant's samples
+  // fall on the ripple, so the expected count is taken from those samples
+  // A strobe whose pulse is still HIGH at the end of the window is not counted.
+  task automatic check_strobe_count(input string what, input logic [NPH-1:0] phases);
+    int expected;
+    for (int p = 0; p < NPH; p++) begin
+      if (!phases[p]) continue;
+      expected = int'(oc_over_strobes[p]) - ((oc_t0[p] >= 0) ? 1 : 0);
+      $display("figure: %s: phase %0d: %0d strobes over the limit while HIGH, %0d truncations seen",
+               what, p, expected, oc_lat_count[p]);
+      check(expected > 0, $sformatf("%s: phase %0d: no strobe over the limit", what, p));
+      check(int'(oc_lat_count[p]) == expected, $sformatf(
+            "%s: phase %0d: %0d truncations for %0d strobes over the limit",
+            what,
+            p,
+            oc_lat_count[p],
+            expected
+            ));
+    end
+  endtask
+
   task automatic imon_same_cycle();
     bit ok;
     data_t data;
@@ -2396,7 +2421,8 @@ module mrm_tests_protect
     il_watch[7] = 1;
     tb.u_lib.wr(A_OCL_BASE + 12'h1C, data_t'(limit));
     tb.u_lib.wait_us(30.0);
-    report_oc("imon_same_cycle phase 7", 8'h80, 12.0, 10);
+    report_oc("imon_same_cycle phase 7", 8'h80, 12.0, 1);
+    check_strobe_count("imon_same_cycle phase 7", 8'h80);
     for (int p = 0; p < 7; p++)
       check(oc_periods[p] == 0, $sformatf("phase %0d truncated with only phase 7 limited", p));
     il_watch[7] = 0;
@@ -2411,7 +2437,8 @@ module mrm_tests_protect
     tb.u_lib.meas_start();
     tb.u_lib.wait_us(30.0);
     for (int p = 0; p < NPH; p++) il_watch[p] = 0;
-    report_oc("imon_same_cycle all phases", 8'hFF, 12.0, 10);
+    report_oc("imon_same_cycle all phases", 8'hFF, 12.0, 1);
+    check_strobe_count("imon_same_cycle all phases", 8'hFF);
     vout_window("imon_same_cycle", VREF_V - 0.05, VREF_V + 0.05);
     for (int p = 0; p < NPH; p++) tb.u_lib.wr(A_OCL_BASE + addr_t'(4 * p), 32'hFFF);
     tb.u_lib.wait_us(20.0);

@@ -46,10 +46,10 @@ module mrm_tests_startup
   localparam int BAL_KI = 4096;
   localparam int BAL_LIM = 64;
 
-  // Forced conduction at 5 A per phase and 400 kHz has a valley current of about
-  // -4 A in steady state, with Vout a millivolt or two over its target. The sink
-  // check starts above this band so that it sees only an output held above target.
-  localparam real SINK_BAND_V = 0.005;
+  // Forced conduction at light load has a negative valley current, so the sink
+  // check runs only in diode emulation. After emulation is released with skipping
+  // off, Vout must stay within RELEASE_BAND_V of its target instead.
+  localparam real RELEASE_BAND_V = 0.010;
 
   // ---------------------------------------------------------------------------
   // Overload limits and settings
@@ -129,7 +129,8 @@ module mrm_tests_startup
   real    mon_il_max;
   real    mon_il_max_phase  [NPH];
   real    mon_sink_min;
-  real    mon_sink_band_min;
+  real    mon_release_dev;
+  int     mon_ss_truncations;
   longint mon_il_max_at;
   int     mon_il_max_state;
   longint mon_closed_at;
@@ -149,8 +150,9 @@ module mrm_tests_startup
     mon_vmax          = -1.0e9;
     mon_vmin          = 1.0e9;
     mon_il_max        = -1.0e9;
-    mon_sink_min      = 0.0;
-    mon_sink_band_min = 0.0;
+    mon_sink_min       = 0.0;
+    mon_release_dev    = 0.0;
+    mon_ss_truncations = 0;
     mon_closed_at     = -1;
     mon_il_max_at     = now();
     mon_il_max_state  = 0;
@@ -176,8 +178,13 @@ module mrm_tests_startup
   always @(posedge i_clk) begin : output_monitor
     real v;
     real il;
+    bit  emulation;
     if (mon_on) begin
       v = mrm_plant_get("vout");
+      emulation = tb.u_dut.loop_state != LOOP_CLOSED || tb.u_dut.cfg.skip_en;
+      if (tb.u_dut.loop_state != LOOP_CLOSED && tb.u_dut.truncated != '0) mon_ss_truncations++;
+      if (!emulation && abs_real(v - mon_target) > mon_release_dev)
+        mon_release_dev = abs_real(v - mon_target);
       if (v > mon_vmax) mon_vmax = v;
       if (v < mon_vmin && tb.u_dut.rail_run) mon_vmin = v;
       for (int p = 0; p < NPH; p++) begin
@@ -188,8 +195,7 @@ module mrm_tests_startup
           mon_il_max_state = int'(tb.u_dut.loop_state);
         end
         if (il > mon_il_max_phase[p]) mon_il_max_phase[p] = il;
-        if (v > mon_target && il < mon_sink_min) mon_sink_min = il;
-        if (v > mon_target + SINK_BAND_V && il < mon_sink_band_min) mon_sink_band_min = il;
+        if (emulation && v > mon_target && il < mon_sink_min) mon_sink_min = il;
         mon_il_sum[p] += il;
         if (int'(tb.u_dut.trim[p]) < mon_trim_min[p]) mon_trim_min[p] = int'(tb.u_dut.trim[p]);
         if (int'(tb.u_dut.trim[p]) > mon_trim_max[p]) mon_trim_max[p] = int'(tb.u_dut.trim[p]);
@@ -342,6 +348,7 @@ module mrm_tests_startup
   // ---------------------------------------------------------------------------
   real worst_overshoot_mv;
   real worst_sink_a;
+  real worst_release_dev;
   real worst_il_max_a;
   real worst_error_mv;
   real worst_settle_us;
@@ -428,9 +435,9 @@ module mrm_tests_startup
     overshoot_mv  = (mon_vmax - reference) * 1.0e3;
     model_updates = mrm_ref_comp_get("updates");
     $display(
-        "figure: %s: peak %.4f V (%.2f mV over %.3f V), lowest phase current above target %.2f A (%.2f A above target + %.0f mV), peak phase current %.1f A at %.1f us (loop state %0d), closed %.1f us, settled %.1f us, mean error %s, %0d updates checked",
-        what, mon_vmax, overshoot_mv, reference, mon_sink_min, mon_sink_band_min,
-        SINK_BAND_V * 1.0e3, mon_il_max, real'(mon_il_max_at - rail_at) / CYCLES_PER_US,
+        "figure: %s: peak %.4f V (%.2f mV over %.3f V), lowest phase current above target in diode emulation %.2f A, Vout within %.2f mV of target after release, %0d truncations in soft start, peak phase current %.1f A at %.1f us (loop state %0d), closed %.1f us, settled %.1f us, mean error %s, %0d updates checked",
+        what, mon_vmax, overshoot_mv, reference, mon_sink_min, mon_release_dev * 1.0e3,
+        mon_ss_truncations, mon_il_max, real'(mon_il_max_at - rail_at) / CYCLES_PER_US,
         mon_il_max_state, closed_us, settle_us, error_text,
         tb.u_dut.u_checker.updates_checked - checked_before);
 
@@ -446,8 +453,18 @@ module mrm_tests_startup
           ));
     check(overshoot_mv <= START_OVERSHOOT_V * 1.0e3, $sformatf(
           "%s: Vout %.4f V, %.2f mV over %.3f V", what, mon_vmax, overshoot_mv, reference));
-    check(mon_sink_band_min >= -SINK_LIMIT_A, $sformatf(
-          "%s: a phase sank %.2f A with Vout over its target", what, -mon_sink_band_min));
+    check(mon_sink_min >= -SINK_LIMIT_A, $sformatf(
+          "%s: a phase sank %.2f A in diode emulation with Vout over its target",
+          what,
+          -mon_sink_min
+          ));
+    check(mon_release_dev <= RELEASE_BAND_V, $sformatf(
+          "%s: Vout %.2f mV from its target after diode emulation was released",
+          what,
+          mon_release_dev * 1.0e3
+          ));
+    check(mon_ss_truncations == 0, $sformatf(
+          "%s: %0d cycles with a truncation during soft start", what, mon_ss_truncations));
     check(mon_il_max < PHASE_LIMIT_A, $sformatf(
           "%s: phase current %.1f A reached the %.0f A limit", what, mon_il_max, PHASE_LIMIT_A));
     tb.u_lib.check_no_fault(what);
@@ -462,7 +479,8 @@ module mrm_tests_startup
 
     // Worst figures of the line
     if (overshoot_mv > worst_overshoot_mv) worst_overshoot_mv = overshoot_mv;
-    if (mon_sink_band_min < worst_sink_a) worst_sink_a = mon_sink_band_min;
+    if (mon_sink_min < worst_sink_a) worst_sink_a = mon_sink_min;
+    if (mon_release_dev > worst_release_dev) worst_release_dev = mon_release_dev;
     if (mon_il_max > worst_il_max_a) worst_il_max_a = mon_il_max;
     if (abs_real(error_mv) > abs_real(worst_error_mv)) worst_error_mv = error_mv;
     if (!settled) starts_unsettled++;
@@ -484,6 +502,7 @@ module mrm_tests_startup
     only               = tb.u_loop.arg_int("START", -1);
     worst_overshoot_mv = -1.0e9;
     worst_sink_a       = 0.0;
+    worst_release_dev  = 0.0;
     worst_il_max_a     = 0.0;
     worst_error_mv     = 0.0;
     worst_settle_us    = 0.0;
@@ -499,9 +518,9 @@ module mrm_tests_startup
             index++;
           end
     $display(
-        "figure: startup %0d ph from %.2f V: %0d of %0d starts failed, %0d not settled, worst overshoot %.2f mV, worst sink %.2f A, peak phase current %.1f A, worst mean error %.3f mV, latest settling %.1f us",
+        "figure: startup %0d ph from %.2f V: %0d of %0d starts failed, %0d not settled, worst overshoot %.2f mV, worst sink in diode emulation %.2f A, worst Vout after release %.2f mV from target, peak phase current %.1f A, worst mean error %.3f mV, latest settling %.1f us",
         count, prebias, starts_failed, index, starts_unsettled, worst_overshoot_mv, worst_sink_a,
-        worst_il_max_a, worst_error_mv, worst_settle_us);
+        worst_release_dev * 1.0e3, worst_il_max_a, worst_error_mv, worst_settle_us);
     tb.u_loop.report_checker();
   endtask
 

@@ -162,6 +162,15 @@ module mrm_top_checker
   int                      droop_exp_r;
   int                      duty_prev_u_r;
   int                      duty_prev_i_r;
+  int                      duty_prev_duty_r;
+
+  // Bank changes in CLOSED are printed with the u and duty around them when the
+  // run asks for it
+  bit                      bank_trace = $test$plusargs("BANK_TRACE");
+  int                      bank_trace_step = 0;
+  longint                  bank_trace_cycle;
+  int                      bank_trace_bank;
+  int                      bank_trace_count;
   logic                    duty_prev_ok_r;
   logic                    head_closed_r;
   int                      head_duty_min_r;
@@ -389,6 +398,12 @@ module mrm_top_checker
       if (bank_change || (bank != bank_r && !closed_state(loop_state))) begin
         mrm_ref_comp_bank(c, int'(bank));
         bank_events++;
+        if (bank_change && loop_state == LOOP_CLOSED) begin
+          bank_trace_step  = 1;
+          bank_trace_cycle = c;
+          bank_trace_bank  = int'(bank);
+          bank_trace_count = int'(n_switching);
+        end
       end
       if (coef_commit) begin
         mrm_ref_comp_commit(c, int'(coef_commit_bank), int'(cfg.coef_shadow.ki),
@@ -478,9 +493,21 @@ module mrm_top_checker
                 (int'(duty) == int'(cfg.duty_max) || int'(duty) == int'(cfg.duty_min)))
               duty_clamp_hits++;
           end
-          duty_prev_u_r  <= int'(comp_u);
-          duty_prev_i_r  <= int'(comp_i);
-          duty_prev_ok_r <= 1'b1;
+          if (bank_trace && bank_trace_step > 0 && upd.port_cycle > bank_trace_cycle) begin
+            if (bank_trace_step == 1)
+              $display(
+                  "bank change at %0d to bank %0d, %0d switching: before u %0d duty %0d, at the change u %0d duty %0d",
+                  bank_trace_cycle, bank_trace_bank, bank_trace_count, duty_prev_u_r,
+                  duty_prev_duty_r, int'(comp_u), int'(duty));
+            else
+              $display("bank change at %0d: first update after it u %0d duty %0d",
+                       bank_trace_cycle, int'(comp_u), int'(duty));
+            bank_trace_step = (bank_trace_step == 1) ? 2 : 0;
+          end
+          duty_prev_u_r    <= int'(comp_u);
+          duty_prev_i_r    <= int'(comp_i);
+          duty_prev_duty_r <= int'(duty);
+          duty_prev_ok_r   <= 1'b1;
         end
       end
 
