@@ -287,6 +287,12 @@ module mrm_dpwm_checker
     return !skip_mode_prev_r || loop_prev_r == LOOP_OFF || !member_prev_r[p];
   endfunction
 
+  // The flag taken at a period start, which the clear of a phase that was not
+  // switching in the cycle before overrides
+  function automatic bit dcm_taken(input int p);
+    return member_prev_r[p] && prev_pwm_r[p] == PWM_TRI;
+  endfunction
+
   function automatic int member_mask(input bit prev);
     int mask;
     mask = 0;
@@ -593,7 +599,7 @@ module mrm_dpwm_checker
           open_opt[1] = i_loop_state == LOOP_SS && i_ss_skip;
           dcm_mask    = 0;
           for (int q = 0; q < NPH; q++)
-          if (q == p ? prev_pwm_r[p] == PWM_TRI : dcm_r[q]) dcm_mask |= 1 << q;
+          if (q == p ? dcm_taken(p) : dcm_r[q]) dcm_mask |= 1 << q;
           rule_opt[0] = mrm_ref_output_rule(int'(skip_mode_prev_r), int'(loop_prev_r),
                                             int'(ss_skip_prev_r), int'(ramp_in_prev_r[p]),
                                             member_mask(1), dcm_mask) != 0;
@@ -730,7 +736,7 @@ module mrm_dpwm_checker
       for (int p = 0; p < NPH; p++) begin
         if (carry_clear_prev(p)) carry_r[p] = 0;
         if (!member_now[p]) dcm_r[p] = 0;
-        else if (i_period_start[p]) dcm_r[p] = prev_pwm_r[p] == PWM_TRI;
+        else if (i_period_start[p]) dcm_r[p] = dcm_taken(p);
         oc_hold_prev_r[p] = i_oc_hold[p];
         ramp_in_prev_r[p] = i_ramp_in[p];
         member_prev_r[p]  = member_now[p];

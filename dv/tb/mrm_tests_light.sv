@@ -190,6 +190,10 @@ module mrm_tests_light
   // ---------------------------------------------------------------------------
   // fp_release: no fast-path entry after a release, entry on a later step
   // ---------------------------------------------------------------------------
+  function automatic bit rail_stopped();
+    return tb.u_dut.rail_cause != 0;
+  endfunction
+
   task automatic release_once(input string what, input real to_amps);
     int rises_before;
     rises_before = fast_rises;
@@ -248,6 +252,12 @@ module mrm_tests_light
     tb.u_lib.set_load(RELEASE_HIGH_A, SLOW_SLEW_A_PER_US, 1);
     tb.u_lib.wait_us(LOAD_SETTLE_US);
     release_once(what, STEP_FROM_A);
+
+    // A tripped rail leaves nothing to step
+    if (rail_stopped()) begin
+      tb.u_lib.check_no_fault(what);
+      return;
+    end
 
     // Step after the release, with the slope trigger armed again
     check(mrm_ref_comp_get("settle") >= settle_count, $sformatf(

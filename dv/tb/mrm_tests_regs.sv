@@ -26,7 +26,7 @@ module mrm_tests_regs
     data_t value;
   } reg_value_t;
 
-  localparam int N_RESET = 43;
+  localparam int N_RESET = 44;
   localparam reg_value_t RESET_TABLE[N_RESET] = '{
       '{A_ID, ID_VALUE},
       '{A_CTRL, 32'h0},
@@ -70,7 +70,8 @@ module mrm_tests_regs
       '{A_OV_CFG, 32'h0004_00C8},
       '{A_UV_CFG, 32'h0004_0338},
       '{A_VINUV_CFG, 32'h0640_7080},
-      '{A_HINT_CFG, 32'd2}
+      '{A_HINT_CFG, 32'd2},
+      '{A_SKIP_MARGIN, 32'd64}
   };
 
   localparam int N_ZERO = 14;
@@ -254,6 +255,14 @@ module mrm_tests_regs
     tb.u_lib.wr_expect(A_FP_SETTLE, 32'h00FF_0200, 4'hF, RESP_OKAY);
     tb.u_lib.rd_check(A_FP_SETTLE, 32'h00FF_0200, ALL, "FP_SETTLE at its upper edges");
     tb.u_lib.wr_expect(A_FP_SETTLE, 32'h0019_0100, 4'hF, RESP_OKAY);
+
+    tb.u_lib.wr_expect(A_SKIP_MARGIN, 32'd0, 4'hF, RESP_SLVERR);
+    tb.u_lib.rd_check(A_SKIP_MARGIN, 32'd64, ALL, "SKIP_MARGIN after a write of zero");
+    tb.u_lib.wr_expect(A_SKIP_MARGIN, 32'd1, 4'hF, RESP_OKAY);
+    tb.u_lib.rd_check(A_SKIP_MARGIN, 32'd1, ALL, "SKIP_MARGIN 1");
+    tb.u_lib.wr_expect(A_SKIP_MARGIN, 32'd4095, 4'hF, RESP_OKAY);
+    tb.u_lib.rd_check(A_SKIP_MARGIN, 32'd4095, ALL, "SKIP_MARGIN 4095");
+    tb.u_lib.wr_expect(A_SKIP_MARGIN, 32'd64, 4'hF, RESP_OKAY);
   endtask
 
   task automatic command_errors();
