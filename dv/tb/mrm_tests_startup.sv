@@ -496,6 +496,7 @@ module mrm_tests_startup
     real vins[2] = '{10.8, 13.2};
     int index;
     int only;
+    int starts_run;
 
     count              = tb.u_loop.arg_int("NPH", 1);
     prebias            = tb.u_loop.arg_real("PREBIAS", 0.0);
@@ -509,17 +510,20 @@ module mrm_tests_startup
     starts_failed      = 0;
     starts_unsettled   = 0;
     index              = 0;
+    starts_run         = 0;
     foreach (periods[f])
       for (int skip = 1; skip >= 0; skip--)
         foreach (loads[l])
           foreach (vins[v]) begin
-            if (only < 0 || only == index)
+            if (only < 0 || only == index) begin
               one_start(index, count, prebias, periods[f], skip[0], loads[l], vins[v]);
+              starts_run++;
+            end
             index++;
           end
     $display(
         "figure: startup %0d ph from %.2f V: %0d of %0d starts failed, %0d not settled, worst overshoot %.2f mV, worst sink in diode emulation %.2f A, worst Vout after release %.2f mV from target, peak phase current %.1f A, worst mean error %.3f mV, latest settling %.1f us",
-        count, prebias, starts_failed, index, starts_unsettled, worst_overshoot_mv, worst_sink_a,
+        count, prebias, starts_failed, starts_run, starts_unsettled, worst_overshoot_mv, worst_sink_a,
         worst_release_dev * 1.0e3, worst_il_max_a, worst_error_mv, worst_settle_us);
     tb.u_loop.report_checker();
   endtask
