@@ -214,6 +214,36 @@ static void test_dpwm_carry(void)
   check("no rule without the flag", ref_output_rule(1, REF_LOOP_CLOSED, 0, 0, 0x0F, 0x0F), 0);
 }
 
+// Duty sweep through MIN_ON in diode emulation. The charge of a pulse in DCM
+// grows with the square of its width, so the charge of 1000 periods must
+// never fall as dp rises.
+static void test_dpwm_carry_sweep(void)
+{
+  double       prev = -1.0, charge;
+  int          falls = 0, pulses_below = 0;
+  int64_t      dp, acc, carry, n;
+  ref_pulse_t  r;
+
+  for (dp = 0; dp <= 4000; dp += 8) {
+    acc    = 0;
+    carry  = 0;
+    charge = 0.0;
+    for (n = 0; n < 1000; n++) {
+      r     = ref_pulse(dp, 360, acc, carry, 11, 18, 1, 0, 0, 0);
+      acc   = r.acc;
+      carry = r.carry;
+      if (!r.skipped) {
+        charge += (double)(r.on * r.on);
+        if (r.on < 11) pulses_below++;
+      }
+    }
+    if (charge < prev) falls++;
+    prev = charge;
+  }
+  check("sweep charge never falls", falls, 0);
+  check("sweep no pulse below MIN_ON", pulses_below, 0);
+}
+
 // =============================================================================
 // Estimate and balance
 // =============================================================================
@@ -1681,6 +1711,7 @@ int main(void)
   test_divider();
   test_dpwm();
   test_dpwm_carry();
+  test_dpwm_carry_sweep();
   test_phase();
   test_comp_open_ramp();
   test_comp_full_ramp();
