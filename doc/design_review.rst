@@ -139,3 +139,34 @@ R6     A count that a hint kept above N_CFG fell one phase a        medium    Th
        DWELL, and N_MIN above the usable count had no defined                 usable count bounds N_MIN                                    ``top_random_4``,
        outcome                                                                                                                             ``top_random_1``
 =====  ===========================================================  ========  ===========================================================  ==================================
+
+3 Light-Load Pulse Rules and Slope Trigger
+==========================================
+
+After release 1.0 the DCM pulse rules and the slope trigger of the fast path
+were revised and reviewed again, because the built block ratcheted one phase
+to 63 A on minimum pulses, overshot up to 31 mV after a pre-biased start in
+skip mode and cycled the fast path after a load release. The findings of that
+review are listed below.
+
+=====  ===========================================================  ========  ===========================================================  ==================================
+No.    Failing case                                                 Severity  Fix                                                          Covered by
+=====  ===========================================================  ========  ===========================================================  ==================================
+LR1    Read with the port's sign (Vout minus Vref), the slope       medium    e is positive when the output is low, as the Block           ``top_fp_release_*``,
+       trigger would arm only above the setpoint and stay off in              Specification states. The block already used that sign       ``comp``, ``model_ref``
+       every real undershoot
+LR2    After a 240 A to 120 A release the output falls about 2.7    high      The slope is the first difference of the raw error sample,   ``top_fp_release_*``,
+       LSB per sample through the setpoint, the slope trigger                 armed only after e has stayed inside SETTLE_BAND for         ``top_edge_c_*``,
+       fires there and all phases HIGH add 180 A in 200 ns, so the            SETTLE_COUNT updates. A sample outside the band disarms it.  ``top_edge_e_*``, ``comp``,
+       path cycles. Droop steps add to the first difference with              The level trigger stays armed                                ``model_ref``
+       the load line on
+LR3    In skip mode a phase added at 130 A (4 phases, 400 kHz) had  high      The output rule applies only while every switching phase     ``top_skip_add_130a``,
+       been TRI, counted as DCM, and was skipped at its slot by               ended its previous period in DCM, with SKIP_MARGIN of at     ``top_skip_two_400khz``,
+       the ripple of the others, which carried 43 A each. Two                 least one LSB. RAMP_IN phases are exempt, and a skipped      ``dpwm``, ``model_ref``
+       phases at 5 A each lock out the same way                               phase holds its balance integrator for that period
+LR4    The output rule and the carry met in one period in no        medium    A skip on the output rule clears the carry. A carry that     ``top_lr4_8ph_1mhz_prebias``,
+       defined order, and a carried pulse of the whole collected              reaches MIN_ON fires a pulse of exactly MIN_ON and keeps     ``model_ref``, ``dpwm``
+       width (48 counts, 8 phases, 1 MHz) delivered about 39 mV,              the remainder. The carry clears at the release of
+       because the DCM charge of a pulse grows with its width                 emulation, removal of the phase and rail off, and the C
+       squared                                                                model carries it bit for bit
+=====  ===========================================================  ========  ===========================================================  ==================================

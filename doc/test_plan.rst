@@ -131,7 +131,8 @@ Loop states, soft start         ``comp``, ``top_loop_fixed_1`` to   ``c_loop_sof
                                 ``top_precharge_start``,            ``c_loop_stop_closed``,
                                 ``top_skip_soft_start``             ``c_ss_skip``
 Fast path                       ``comp``, ``top_nohint_step``,      ``c_fast_entry``
-                                ``top_shed_fast``
+                                ``top_shed_fast``,
+                                ``top_fp_release_*``
 Precision against the twin      ``comp``
 Coefficient banks               ``comp``, ``top_bank_switch_1``,    ``c_bank_change_closed``,
                                 ``top_coef_commit_1``,              ``c_commit_active``,
@@ -213,6 +214,11 @@ On-count and dither             ``dpwm``, ``top_static_acc_1`` to
 Skip mode                       ``dpwm``, ``top_light_skip_1``,     ``c_skip_tri``
                                 ``top_light_skip_2``,
                                 ``top_skip_soft_start``
+Short-pulse carry and output    ``dpwm``, ``model_ref``,
+rule                            ``top_skip_two_400khz``,
+                                ``top_skip_add_130a``,
+                                ``top_lr4_8ph_1mhz_prebias``,
+                                ``top_startup_*``
 Truncation                      ``dpwm``, ``top_oc_truncate_1``,    ``c_truncated``, ``c_oc_skip``
                                 ``top_overload_1mhz``
 Fast-path override              ``dpwm``, ``top_fast_path_oc``,     ``c_fast_override``
@@ -429,6 +435,26 @@ R6     Count falls to the configured maximum       ``top_random_2``, ``top_rando
                                                    ``top_random_1``
 =====  ==========================================  ==========================================
 
+The findings of the light-load pulse rules and the fast-path slope trigger
+(Design Review, section 4) are covered by the tests below. The DPWM checker
+compares every period start of every top-level test with the period table of
+the C model, carry and output rule included, so every skip-mode test also
+covers LR3 and LR4.
+
+=====  ==========================================  ==========================================
+No.    Fix                                         Tests
+=====  ==========================================  ==========================================
+LR1    The slope trigger takes the sign of e       ``top_fp_release_*`` (the step after the
+                                                   releases), ``comp``, ``model_ref``
+LR2    Slope from the raw sample, armed by the     ``top_fp_release_*``, ``top_edge_c_*``,
+       settle count                                ``top_edge_e_*``, ``comp``, ``model_ref``
+LR3    Output rule only with every phase in DCM,   ``top_skip_add_130a``,
+       RAMP_IN exempt, balance held on a skip      ``top_skip_two_400khz``, ``dpwm``,
+                                                   ``model_ref``
+LR4    Carry fires exactly MIN_ON, output rule     ``top_lr4_8ph_1mhz_prebias``,
+       clears it                                   ``model_ref`` (duty sweep), ``dpwm``
+=====  ==========================================  ==========================================
+
 7 Requirement Targets
 =====================
 
@@ -452,14 +478,82 @@ IMON strobe to truncation                     at most 5 cycles          ``protec
                                                                         ``top_imon_same_cycle``
 Overload recovery, 15 to 100 us, then 120 A   at most 20 mV, no OV      ``top_ovl_recovery_*``,
                                                                         ``top_overload_step``
-Start-up from 0, 0.7 and 0.9 V                10 mV over, 1 A sink,     ``top_startup_*``
-                                              no overcurrent or cause
+Start-up from 0, 0.7 and 0.9 V                see section 7.1           ``top_startup_*``,
+                                                                        ``top_lr4_8ph_1mhz_prebias``
 u and duty against the twin, 100,000 updates  within 2 LSB              ``comp``
 Divider identity, exhaustive at 10 bits       q x d + r = a, r < d      ``div_srt4``
 Compensator, FF and droop against the model   equal on every update     every top-level test,
                                                                         ``comp``
 Line and branch coverage of the RTL           at least 90% each         ``make coverage``
 ============================================  ========================  ============================
+
+7.1 Start-up
+------------
+
+Each ``top_startup_*`` line runs 16 starts of one phase count and pre-bias:
+400 kHz and 1 MHz, skipping on and off, 5 A and 30 A per phase and 10.8 V and
+13.2 V, with a resistive load that draws the per-phase current at Vref. Every
+start prints its peak output, its peak phase current and its settling time.
+A start passes when all the conditions below hold.
+
+==========================================  ==============================================
+Check                                       Limit
+==========================================  ==============================================
+Peak output                                 at most 10 mV over the larger of the setpoint
+                                            and the pre-bias
+Phase current in diode emulation            no phase below -1 A while Vout is above its
+                                            target
+Output after emulation is released with     within 10 mV of the target
+skipping off
+Truncations and causes during soft start    none
+Phase current                               below the 60 A limit written to every phase
+Settling and static accuracy                within 3 mV for 50 us by 1 ms, then mean
+                                            error within 0.5 mV over 200 us
+==========================================  ==============================================
+
+The sink check applies only while diode emulation is on (soft start, and
+skip mode). In forced conduction at light load the valley current of a phase
+is negative in normal operation. At 5 A on one phase at 400 kHz and 12 V the
+ripple is about 17.6 A peak to peak, so the valley lies near -3.8 A. Once
+emulation is released with skipping off, the test therefore bounds the
+output instead of the current.
+
+``top_lr4_8ph_1mhz_prebias`` runs the start of LR4 alone (8 phases, 1 MHz,
+13.2 V, 5 A per phase, skip mode, pre-biased at 0.7 V).
+
+7.2 Light-load and fast-path tests
+----------------------------------
+
+The tests added for the light-load pulse rules and the slope trigger are
+listed below.
+
+==============================  ================================================  ==============================
+Test                            Stimulus                                          Pass condition
+==============================  ================================================  ==============================
+``top_skip_two_400khz``         Two phases at 5 A each in skip mode, 400 kHz      Each phase pulses in each of
+                                                                                  ten windows of 20 us
+``top_skip_add_130a``           Four populated phases at 400 kHz with 10% DCR     Every phase within 3% of the
+                                spread, three switching in skip mode from 5 A,    mean of four after the add
+                                load raised at 1 A/us to 130 A, fourth phase      and 200 us of balancing
+                                added there
+``top_fp_release_*``            Eight phases at 13.2 V, 400 kHz or 1 MHz, load    No fast-path entry in 300 us
+                                line on or off, both triggers on (FP_ENTRY 2560,  after either release. The step
+                                FP_EXIT 640, FP_SLOPE 192, FP_MAX_ON 2,           enters on the slope trigger
+                                FP_HOLDOFF 32, the smallest SETTLE_COUNT of the   within two samples, and
+                                frequency), four seeds. Releases 240 to 120 A     ``o_fast`` rises within 6
+                                and 240 to 40 A at 1 A/ns, then a 40 to 200 A     cycles of the sample
+                                step at 1 A/ns
+==============================  ================================================  ==============================
+
+7.3 Overcurrent strobe count
+----------------------------
+
+``top_imon_same_cycle`` sets the limit of phase 7 at its own average, so
+whether a strobe lands over the limit depends on where the plant samples the
+ripple, which the noise and the slot bias correction move. The expected
+number of truncations is therefore the number of strobes whose plant sample
+is over the limit while the phase has been HIGH for MIN_ON, and every one of
+them must end the pulse within 5 cycles. At least one such strobe must occur.
 
 8 Coverage
 ==========

@@ -205,7 +205,7 @@ module mrm_test_lib
     fp_exit   = 0;
     fp_slope  = FP_OFF;
     fp_time   = 'h0040_0040;
-    fp_settle = 'h0019_0100;
+    fp_settle = {8'h0, RST_SETTLE_COUNT, 4'h0, RST_SETTLE_BAND};
     min_time  = 'h120B;
     duty_lim  = 'h4000_0000;
     zc_th     = 0;
@@ -298,7 +298,8 @@ module mrm_test_lib
     wr(A_FP_EXIT, data_t'(fp_exit) & 32'hFFFF);
     wr(A_FP_SLOPE, data_t'(fp_slope));
     wr(A_FP_TIME, data_t'(fp_time));
-    wr(A_FP_SETTLE, data_t'(fp_settle));
+    // Written only when changed, so that the bus timing draws of older tests stay as they were
+    if (fp_settle != {8'h0, RST_SETTLE_COUNT, 4'h0, RST_SETTLE_BAND}) wr(A_FP_SETTLE, data_t'(fp_settle));
     wr(A_ZC_TH, data_t'(zc_th) & 32'hFFFF);
     wr(A_BAL_GAIN, data_t'(bal_gain));
     wr(A_BAL_LIM, data_t'(bal_lim));
