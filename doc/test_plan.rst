@@ -214,7 +214,7 @@ On-count and dither             ``dpwm``, ``top_static_acc_1`` to
 Skip mode                       ``dpwm``, ``top_light_skip_1``,     ``c_skip_tri``
                                 ``top_light_skip_2``,
                                 ``top_skip_soft_start``
-Short-pulse carry and output    ``dpwm``, ``model_ref``,
+Short-pulse carry and output    ``dpwm``, ``model_ref``,            ``c_output_skip``
 rule                            ``top_skip_two_400khz``,
                                 ``top_skip_add_130a``,
                                 ``top_lr4_8ph_1mhz_prebias``,

@@ -252,6 +252,8 @@ module mrm_cover
   ) && loop_state == LOOP_CLOSED);
   c_skip_tri :
   cover property (@(posedge i_clk) disable iff (!rst_n) skip_to_tri);
+  c_output_skip :
+  cover property (@(posedge i_clk) disable iff (!rst_n) u_dpwm.o_output_skip != '0);
   c_truncated :
   cover property (@(posedge i_clk) disable iff (!rst_n) truncated != '0);
   c_oc_skip :
