@@ -287,6 +287,12 @@ module mrm_dpwm_checker
     return !skip_mode_prev_r || loop_prev_r == LOOP_OFF || !member_prev_r[p];
   endfunction
 
+  // The flag taken at a period start, which the clear of a phase that was not
+  // switching in the cycle before overrides
+  function automatic bit dcm_taken(input int p);
+    return member_prev_r[p] && prev_pwm_r[p] == PWM_TRI;
+  endfunction
+
   function automatic int member_mask(input bit prev);
     int mask;
     mask = 0;
@@ -593,7 +599,7 @@ module mrm_dpwm_checker
           open_opt[1] = i_loop_state == LOOP_SS && i_ss_skip;
           dcm_mask    = 0;
           for (int q = 0; q < NPH; q++)
-          if (q == p ? prev_pwm_r[p] == PWM_TRI : dcm_r[q]) dcm_mask |= 1 << q;
+          if (q == p ? dcm_taken(p) : dcm_r[q]) dcm_mask |= 1 << q;
           rule_opt[0] = mrm_ref_output_rule(int'(skip_mode_prev_r), int'(loop_prev_r),
                                             int'(ss_skip_prev_r), int'(ramp_in_prev_r[p]),
                                             member_mask(1), dcm_mask) != 0;
@@ -648,7 +654,7 @@ module mrm_dpwm_checker
             end
           end
           check(found, $sformatf(
-                "phase %0d period start: on %0d acc %0d skip %0b output skip %0b, model on %0d acc %0d skip %0d row %0d (dp %0d acc in %0d carry %0d P %0d hold %0b%0b open %0b%0b rule %0b%0b)",
+                "phase %0d period start: on %0d acc %0d skip %0b output skip %0b, model on %0d acc %0d skip %0d row %0d (dp %0d acc in %0d carry %0d P %0d hold %0b%0b open %0b%0b rule %0b%0b, DCM 0x%0h, set 0x%0h/0x%0h, RAMP_IN %0b%0b, loop %0d/%0d, ss_skip %0b%0b)",
                 p,
                 on_now[p],
                 acc_now[p],
@@ -667,7 +673,16 @@ module mrm_dpwm_checker
                 open_opt[0],
                 open_opt[1],
                 rule_opt[0],
-                rule_opt[1]
+                rule_opt[1],
+                dcm_mask,
+                member_mask(1),
+                member_mask(0),
+                ramp_in_prev_r[p],
+                i_ramp_in[p],
+                loop_prev_r,
+                i_loop_state,
+                ss_skip_prev_r,
+                i_ss_skip
                 ));
           if (found) begin
             carry_r[p] = carry_out;
@@ -721,7 +736,7 @@ module mrm_dpwm_checker
       for (int p = 0; p < NPH; p++) begin
         if (carry_clear_prev(p)) carry_r[p] = 0;
         if (!member_now[p]) dcm_r[p] = 0;
-        else if (i_period_start[p]) dcm_r[p] = prev_pwm_r[p] == PWM_TRI;
+        else if (i_period_start[p]) dcm_r[p] = dcm_taken(p);
         oc_hold_prev_r[p] = i_oc_hold[p];
         ramp_in_prev_r[p] = i_ramp_in[p];
         member_prev_r[p]  = member_now[p];

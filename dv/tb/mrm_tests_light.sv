@@ -190,6 +190,10 @@ module mrm_tests_light
   // ---------------------------------------------------------------------------
   // fp_release: no fast-path entry after a release, entry on a later step
   // ---------------------------------------------------------------------------
+  function automatic bit rail_stopped();
+    return tb.u_dut.rail_cause != 0;
+  endfunction
+
   task automatic release_once(input string what, input real to_amps);
     int rises_before;
     rises_before = fast_rises;
@@ -248,6 +252,12 @@ module mrm_tests_light
     tb.u_lib.set_load(RELEASE_HIGH_A, SLOW_SLEW_A_PER_US, 1);
     tb.u_lib.wait_us(LOAD_SETTLE_US);
     release_once(what, STEP_FROM_A);
+
+    // A tripped rail leaves nothing to step
+    if (rail_stopped()) begin
+      tb.u_lib.check_no_fault(what);
+      return;
+    end
 
     // Step after the release, with the slope trigger armed again
     check(mrm_ref_comp_get("settle") >= settle_count, $sformatf(
@@ -343,7 +353,7 @@ module mrm_tests_light
   // ---------------------------------------------------------------------------
   task automatic skip_two();
     bit ok;
-    int before[NPH];
+    int pulses_before[NPH];
     int idle_windows[NPH];
     real worst;
     string text;
@@ -362,9 +372,9 @@ module mrm_tests_light
 
     for (int p = 0; p < 2; p++) idle_windows[p] = 0;
     for (int w = 0; w < FIRE_WINDOWS; w++) begin
-      for (int p = 0; p < 2; p++) before[p] = pulses[p];
+      for (int p = 0; p < 2; p++) pulses_before[p] = pulses[p];
       tb.u_lib.wait_us(FIRE_WINDOW_US);
-      for (int p = 0; p < 2; p++) if (pulses[p] == before[p]) idle_windows[p]++;
+      for (int p = 0; p < 2; p++) if (pulses[p] == pulses_before[p]) idle_windows[p]++;
     end
     measure_sharing("skip_two at 5 A per phase", 2'h3, worst);
     text = "";
