@@ -66,6 +66,7 @@ package mrm_reg_pkg;
   localparam addr_t A_FP_EXIT       = 12'h054;
   localparam addr_t A_FP_SLOPE      = 12'h058;
   localparam addr_t A_FP_TIME       = 12'h05C;
+  localparam addr_t A_FP_SETTLE     = 12'h0B8;
   localparam addr_t A_EST_CFG       = 12'h060;
   localparam addr_t A_HYST          = 12'h064;
   localparam addr_t A_DWELL         = 12'h068;
@@ -83,6 +84,7 @@ package mrm_reg_pkg;
   localparam addr_t A_UV_CFG        = 12'h0A8;
   localparam addr_t A_VINUV_CFG     = 12'h0AC;
   localparam addr_t A_HINT_CFG      = 12'h0B0;
+  localparam addr_t A_SKIP_MARGIN   = 12'h0B4;
   localparam addr_t A_CAL_BASE      = 12'h0C0;
   localparam addr_t A_OCL_BASE      = 12'h0E0;
   localparam addr_t A_STATUS        = 12'h100;
@@ -129,6 +131,20 @@ package mrm_reg_pkg;
   // ---------------------------------------------------------------------------
   typedef logic [15:0] u16_t;
   typedef logic signed [15:0] s16_t;
+  localparam int MARGIN_W = 12;
+  typedef logic [MARGIN_W-1:0] margin_t;
+
+  // FP_SETTLE fields and their legal ranges
+  localparam int SETTLE_BAND_W    = 12;
+  localparam int SETTLE_COUNT_W   = 8;
+  localparam int SETTLE_BAND_LSB  = 0;
+  localparam int SETTLE_COUNT_LSB = 16;
+  localparam int SETTLE_BAND_MIN  = 128;
+  localparam int SETTLE_BAND_MAX  = 512;
+  localparam int SETTLE_COUNT_MIN = 10;
+
+  typedef logic [SETTLE_BAND_W-1:0]  settle_band_t;
+  typedef logic [SETTLE_COUNT_W-1:0] settle_count_t;
 
   typedef struct packed {
     // CTRL
@@ -146,6 +162,7 @@ package mrm_reg_pkg;
     period_t                   period;
     logic [MINT_W-1:0]         min_on;
     logic [MINT_W-1:0]         min_off;
+    margin_t                   skip_margin;
     duty_t                     duty_min;
     duty_t                     duty_max;
     // Compensator
@@ -160,6 +177,8 @@ package mrm_reg_pkg;
     u16_t                      fp_slope;
     u16_t                      fp_max_on;
     u16_t                      fp_holdoff;
+    settle_band_t              settle_band;
+    settle_count_t             settle_count;
     // Phase manager
     logic [4:0]                est_k;
     u16_t                      hyst;
@@ -201,6 +220,7 @@ package mrm_reg_pkg;
   localparam period_t             RST_PERIOD       = 10'd360;
   localparam logic [MINT_W-1:0]   RST_MIN_ON       = 8'd11;
   localparam logic [MINT_W-1:0]   RST_MIN_OFF      = 8'd18;
+  localparam margin_t             RST_SKIP_MARGIN  = 12'd64;
   localparam duty_t               RST_DUTY_MIN     = 16'h0000;
   localparam duty_t               RST_DUTY_MAX     = 16'h4000;
   localparam u16_t                RST_VREF         = 16'd9600;
@@ -211,6 +231,8 @@ package mrm_reg_pkg;
   localparam u16_t                RST_FP_SLOPE     = 16'hFFFF;
   localparam u16_t                RST_FP_MAX_ON    = 16'd2;
   localparam u16_t                RST_FP_HOLDOFF   = 16'd64;
+  localparam settle_band_t        RST_SETTLE_BAND  = 12'd256;
+  localparam settle_count_t       RST_SETTLE_COUNT = 8'd25;
   localparam logic [4:0]          RST_EST_K        = 5'd10;
   localparam timer_t              RST_DWELL        = 32'd36000;
   localparam timer_t              RST_WAKE_TIMEOUT = 32'd36000;

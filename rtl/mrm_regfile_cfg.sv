@@ -42,6 +42,7 @@ module mrm_regfile_cfg
     cfg.period        = RST_PERIOD;
     cfg.min_on        = RST_MIN_ON;
     cfg.min_off       = RST_MIN_OFF;
+    cfg.skip_margin   = RST_SKIP_MARGIN;
     cfg.duty_min      = RST_DUTY_MIN;
     cfg.duty_max      = RST_DUTY_MAX;
     cfg.vref          = RST_VREF;
@@ -52,6 +53,8 @@ module mrm_regfile_cfg
     cfg.fp_slope      = RST_FP_SLOPE;
     cfg.fp_max_on     = RST_FP_MAX_ON;
     cfg.fp_holdoff    = RST_FP_HOLDOFF;
+    cfg.settle_band   = RST_SETTLE_BAND;
+    cfg.settle_count  = RST_SETTLE_COUNT;
     cfg.est_k         = RST_EST_K;
     cfg.dwell         = RST_DWELL;
     cfg.wake_timeout  = RST_WAKE_TIMEOUT;
@@ -107,6 +110,10 @@ module mrm_regfile_cfg
       A_FP_EXIT:               view.data[15:0] = cfg.fp_exit;
       A_FP_SLOPE:              view.data[15:0] = cfg.fp_slope;
       A_FP_TIME:               view.data = {cfg.fp_holdoff, cfg.fp_max_on};
+      A_FP_SETTLE: begin
+        view.data[SETTLE_BAND_LSB+:SETTLE_BAND_W]   = cfg.settle_band;
+        view.data[SETTLE_COUNT_LSB+:SETTLE_COUNT_W] = cfg.settle_count;
+      end
       A_EST_CFG:               view.data[4:0] = cfg.est_k;
       A_HYST:                  view.data[15:0] = cfg.hyst;
       A_DWELL:                 view.data = cfg.dwell;
@@ -127,6 +134,7 @@ module mrm_regfile_cfg
       A_UV_CFG:                view.data[23:0] = {cfg.uv_count, 6'd0, cfg.uv_th};
       A_VINUV_CFG:             view.data = {cfg.vinuv_hyst, cfg.vinuv_th};
       A_HINT_CFG:              view.data[3:0] = cfg.hint_margin;
+      A_SKIP_MARGIN:           view.data[MARGIN_W-1:0] = cfg.skip_margin;
       default: begin
         if (in_block(addr, A_CAL_BASE)) begin
           view.data[27:0] = {cfg.cal_offset[phase_of(addr)], cfg.cal_gain[phase_of(addr)]};
@@ -172,6 +180,10 @@ module mrm_regfile_cfg
       A_FP_EXIT:               result.fp_exit = data[15:0];
       A_FP_SLOPE:              result.fp_slope = data[15:0];
       A_FP_TIME:               {result.fp_holdoff, result.fp_max_on} = data;
+      A_FP_SETTLE: begin
+        result.settle_band  = data[SETTLE_BAND_LSB+:SETTLE_BAND_W];
+        result.settle_count = data[SETTLE_COUNT_LSB+:SETTLE_COUNT_W];
+      end
       A_EST_CFG:               result.est_k = data[4:0];
       A_HYST:                  result.hyst = data[15:0];
       A_DWELL:                 result.dwell = data;
@@ -198,6 +210,7 @@ module mrm_regfile_cfg
       end
       A_VINUV_CFG:             {result.vinuv_hyst, result.vinuv_th} = data;
       A_HINT_CFG:              result.hint_margin = data[3:0];
+      A_SKIP_MARGIN:           result.skip_margin = data[MARGIN_W-1:0];
       default: begin
         if (in_block(addr, A_CAL_BASE)) begin
           result.cal_gain[phase_of(addr)]   = data[GAIN_W-1:0];
@@ -223,8 +236,16 @@ module mrm_regfile_cfg
         legal = (data[PERIOD_W-1:0] >= period_t'(PERIOD_MIN))
              && (data[PERIOD_W-1:0] <= period_t'(PERIOD_MAX));
       end
+      A_FP_SETTLE: begin
+        legal = (data[SETTLE_BAND_LSB+:SETTLE_BAND_W] >= settle_band_t'(SETTLE_BAND_MIN))
+             && (data[SETTLE_BAND_LSB+:SETTLE_BAND_W] <= settle_band_t'(SETTLE_BAND_MAX))
+             && (data[SETTLE_COUNT_LSB+:SETTLE_COUNT_W] >= settle_count_t'(SETTLE_COUNT_MIN));
+      end
       A_EST_CFG: begin
         legal = (data[4:0] >= 5'(EST_K_MIN)) && (data[4:0] <= 5'(EST_K_MAX));
+      end
+      A_SKIP_MARGIN: begin
+        legal = (data[MARGIN_W-1:0] != '0);
       end
       default: legal = 1'b1;
     endcase
@@ -296,6 +317,13 @@ module mrm_regfile_cfg
   assert property (o_cfg.n_min >= 4'd1 && o_cfg.n_min <= 4'(NPH));
   a_est_k_range :
   assert property (o_cfg.est_k >= 5'(EST_K_MIN) && o_cfg.est_k <= 5'(EST_K_MAX));
+  a_skip_margin_range :
+  assert property (o_cfg.skip_margin != '0);
+  a_settle_band_range :
+  assert property (o_cfg.settle_band >= settle_band_t'(SETTLE_BAND_MIN) &&
+      o_cfg.settle_band <= settle_band_t'(SETTLE_BAND_MAX));
+  a_settle_count_range :
+  assert property (o_cfg.settle_count >= settle_count_t'(SETTLE_COUNT_MIN));
 `endif
 
 endmodule

@@ -149,7 +149,7 @@ module mrm_top_checker
   longint                  verr_port_q        [$];
   int                      verr_data_q        [$];
 
-  logic        [13*32-1:0] comp_cfg_r;
+  logic        [15*32-1:0] comp_cfg_r;
   bank_t                   bank_r;
   logic                    rail_run_r;
   logic                    rv_ok_r;
@@ -162,6 +162,15 @@ module mrm_top_checker
   int                      droop_exp_r;
   int                      duty_prev_u_r;
   int                      duty_prev_i_r;
+  int                      duty_prev_duty_r;
+
+  // Bank changes in CLOSED are printed with the u and duty around them when the
+  // run asks for it
+  bit                      bank_trace = $test$plusargs("BANK_TRACE");
+  int                      bank_trace_step = 0;
+  longint                  bank_trace_cycle;
+  int                      bank_trace_bank;
+  int                      bank_trace_count;
   logic                    duty_prev_ok_r;
   logic                    head_closed_r;
   int                      head_duty_min_r;
@@ -174,8 +183,10 @@ module mrm_top_checker
   logic                    lat_pending_r;
   int                      lat_age_r;
 
-  function automatic logic [13*32-1:0] comp_cfg_word();
+  function automatic logic [15*32-1:0] comp_cfg_word();
     return {
+      32'(cfg.skip_margin),
+      {4'h0, cfg.settle_band, 8'h0, cfg.settle_count},
       32'(cfg.duty_min),
       32'(cfg.duty_max),
       32'(cfg.ss_step),
@@ -198,6 +209,8 @@ module mrm_top_checker
                      int'(cfg.min_on), int'(cfg.fp_entry), int'(signed'(cfg.fp_exit)),
                      int'(cfg.fp_slope), int'(cfg.slope_en), int'(cfg.fp_max_on),
                      int'(cfg.fp_holdoff));
+    mrm_ref_comp_settle(int'(cfg.settle_band), int'(cfg.settle_count));
+    mrm_ref_comp_skip_margin(int'(cfg.skip_margin));
   endtask
 
   function automatic bit closed_state(input loop_state_e state);
@@ -385,6 +398,12 @@ module mrm_top_checker
       if (bank_change || (bank != bank_r && !closed_state(loop_state))) begin
         mrm_ref_comp_bank(c, int'(bank));
         bank_events++;
+        if (bank_change && loop_state == LOOP_CLOSED) begin
+          bank_trace_step  = 1;
+          bank_trace_cycle = c;
+          bank_trace_bank  = int'(bank);
+          bank_trace_count = int'(n_switching);
+        end
       end
       if (coef_commit) begin
         mrm_ref_comp_commit(c, int'(coef_commit_bank), int'(cfg.coef_shadow.ki),
@@ -474,9 +493,21 @@ module mrm_top_checker
                 (int'(duty) == int'(cfg.duty_max) || int'(duty) == int'(cfg.duty_min)))
               duty_clamp_hits++;
           end
-          duty_prev_u_r  <= int'(comp_u);
-          duty_prev_i_r  <= int'(comp_i);
-          duty_prev_ok_r <= 1'b1;
+          if (bank_trace && bank_trace_step > 0 && upd.port_cycle > bank_trace_cycle) begin
+            if (bank_trace_step == 1)
+              $display(
+                  "bank change at %0d to bank %0d, %0d switching: before u %0d duty %0d, at the change u %0d duty %0d",
+                  bank_trace_cycle, bank_trace_bank, bank_trace_count, duty_prev_u_r,
+                  duty_prev_duty_r, int'(comp_u), int'(duty));
+            else
+              $display("bank change at %0d: first update after it u %0d duty %0d",
+                       bank_trace_cycle, int'(comp_u), int'(duty));
+            bank_trace_step = (bank_trace_step == 1) ? 2 : 0;
+          end
+          duty_prev_u_r    <= int'(comp_u);
+          duty_prev_i_r    <= int'(comp_i);
+          duty_prev_duty_r <= int'(duty);
+          duty_prev_ok_r   <= 1'b1;
         end
       end
 
@@ -644,6 +675,10 @@ module mrm_top_checker
   // ---------------------------------------------------------------------------
   // DPWM
   // ---------------------------------------------------------------------------
+  logic [NPH-1:0] ramp_in_mask;
+
+  always_comb for (int p = 0; p < NPH; p++) ramp_in_mask[p] = phase_state[p] == PH_RAMP_IN;
+
   mrm_dpwm_checker u_dpwm_check (
       .i_clk         (i_clk),
       .i_rst_n       (rst_n),
@@ -664,6 +699,7 @@ module mrm_top_checker
       .i_n_switching (n_switching),
       .i_trim        (trim),
       .i_ramp        (ramp),
+      .i_ramp_in     (ramp_in_mask),
       .i_period_start(period_start),
       .i_wrap        (wrap),
       .i_truncate    (truncate),
