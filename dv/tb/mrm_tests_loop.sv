@@ -106,17 +106,31 @@ module mrm_tests_loop
           ));
   endtask
 
-  // FF and VIN_FILT read back as a consistent pair
+  // FF and VIN_FILT read back as a consistent pair. FF follows a new VIN_FILT
+  // by the divider latency, so the pair counts only when VIN_FILT held from
+  // well before the FF read until after it.
+  localparam int FF_SETTLE_CYCLES = 64;
+  localparam int FF_PAIR_TRIES = 20;
+
   task automatic check_ff_telemetry(input real vin);
     data_t ff_first;
     data_t ff_second;
     data_t vin_filt;
+    data_t vin_after;
     real ideal;
     int expected;
-    tb.u_lib.rd(A_FF, ff_first);
-    tb.u_lib.rd(A_VIN_FILT, vin_filt);
-    tb.u_lib.rd(A_FF, ff_second);
-    if (ff_first != ff_second) return;
+    bit steady;
+    steady = 0;
+    for (int k = 0; k < FF_PAIR_TRIES && !steady; k++) begin
+      tb.u_lib.rd(A_VIN_FILT, vin_filt);
+      tb.u_lib.wait_cycles(FF_SETTLE_CYCLES);
+      tb.u_lib.rd(A_FF, ff_first);
+      tb.u_lib.rd(A_VIN_FILT, vin_after);
+      tb.u_lib.rd(A_FF, ff_second);
+      steady = vin_filt == vin_after && ff_first == ff_second;
+    end
+    check(steady, $sformatf("no steady FF and VIN_FILT pair in %0d tries", FF_PAIR_TRIES));
+    if (!steady) return;
     expected = mrm_ref_ff(9600, int'(vin_filt));
     check(int'(ff_first) == expected, $sformatf(
           "FF 0x%06h for VIN_FILT %0d, model 0x%06h", ff_first, vin_filt, expected));
