@@ -152,9 +152,9 @@ review are listed below.
 =====  ===========================================================  ========  ===========================================================  ==================================
 No.    Failing case                                                 Severity  Fix                                                          Covered by
 =====  ===========================================================  ========  ===========================================================  ==================================
-LR1    Read with the port's sign (Vout minus Vref), the slope       medium    e is positive when the output is low, as the Block           ``top_fp_release_*``,
-       trigger would arm only above the setpoint and stay off in              Specification states. The block already used that sign       ``comp``, ``model_ref``
-       every real undershoot
+LR1    Read with the port's sign (Vout minus Vref), the slope       medium    e is positive when the output is low, as the Block           ``top_fp_step_*``,
+       trigger would arm only above the setpoint and stay off in              Specification states. The block already used that sign       ``top_fp_release_*``,
+       every real undershoot                                                                                                               ``comp``, ``model_ref``
 LR2    After a 240 A to 120 A release the output falls about 2.7    high      The slope is the first difference of the raw error sample,   ``top_fp_release_*``,
        LSB per sample through the setpoint, the slope trigger                 armed only after e has stayed inside SETTLE_BAND for         ``top_edge_c_*``,
        fires there and all phases HIGH add 180 A in 200 ns, so the            SETTLE_COUNT updates. A sample outside the band disarms it.  ``top_edge_e_*``, ``comp``,

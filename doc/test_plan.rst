@@ -444,8 +444,9 @@ covers LR3 and LR4.
 =====  ==========================================  ==========================================
 No.    Fix                                         Tests
 =====  ==========================================  ==========================================
-LR1    The slope trigger takes the sign of e       ``top_fp_release_*`` (the step after the
-                                                   releases), ``comp``, ``model_ref``
+LR1    The slope trigger takes the sign of e       ``top_fp_step_*``, ``top_fp_release_*``
+                                                   (the step after the releases), ``comp``,
+                                                   ``model_ref``
 LR2    Slope from the raw sample, armed by the     ``top_fp_release_*``, ``top_edge_c_*``,
        settle count                                ``top_edge_e_*``, ``comp``, ``model_ref``
 LR3    Output rule only with every phase in DCM,   ``top_skip_add_130a``,
@@ -543,6 +544,10 @@ Test                            Stimulus                                        
                                 frequency), four seeds. Releases 240 to 120 A     ``o_fast`` rises within 6
                                 and 240 to 40 A at 1 A/ns, then a 40 to 200 A     cycles of the sample
                                 step at 1 A/ns
+``top_fp_step_*``               As ``top_fp_release_*`` with the load line off,   As ``top_fp_release_*``
+                                one seed, the load brought to 40 A at 5 A/us
+                                instead of the fast release, so that the step is
+                                measured also where that release trips OV
 ==============================  ================================================  ==============================
 
 7.3 Overcurrent strobe count

@@ -249,9 +249,16 @@ module mrm_tests_light
     tb.u_lib.wait_us(LOAD_SETTLE_US);
     release_once(what, 120.0);
 
+    // +RELEASE_40=0 reaches 40 A at a slow slew instead, so that the step can
+    // be measured where the fast release trips the rail
     tb.u_lib.set_load(RELEASE_HIGH_A, SLOW_SLEW_A_PER_US, 1);
     tb.u_lib.wait_us(LOAD_SETTLE_US);
-    release_once(what, STEP_FROM_A);
+    if (tb.u_loop.arg_int("RELEASE_40", 1) != 0) begin
+      release_once(what, STEP_FROM_A);
+    end else begin
+      tb.u_lib.set_load(STEP_FROM_A, SLOW_SLEW_A_PER_US, 1);
+      tb.u_lib.wait_us(LOAD_SETTLE_US);
+    end
 
     // A tripped rail leaves nothing to step
     if (rail_stopped()) begin
