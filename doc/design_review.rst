@@ -147,7 +147,9 @@ After release 1.0 the DCM pulse rules and the slope trigger of the fast path
 were revised and reviewed again, because the built block ratcheted one phase
 to 63 A on minimum pulses, overshot up to 31 mV after a pre-biased start in
 skip mode and cycled the fast path after a load release. The findings of that
-review are listed below.
+review are listed below. The carry replaces the skip-mode case of the low flag
+of SR15, and the start-up tests now apply the sink limit of SR18 only in diode
+emulation and bound the output instead once emulation is released.
 
 =====  ===========================================================  ========  ===========================================================  ==================================
 No.    Failing case                                                 Severity  Fix                                                          Covered by

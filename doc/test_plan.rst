@@ -422,11 +422,12 @@ SR12   Diode emulation outside CLOSED              ``top_startup_*_0v9`` (part),
 SR13   Reciprocal valid at the hand-over, raw      ``model_ref``, ``div_arb``
        sample for the presets
 SR14   Soft-start timeout                          ``comp``, ``protect``, ``formal_protect``
-SR15   Low flag at onepu <= 0 and in skip mode     ``top_random_12``, ``top_light_skip_1``,
-                                                   ``model_ref``
+SR15   Low flag at onepu <= 0 (the skip-mode case  ``top_random_12``, ``top_light_skip_1``,
+       was dropped with the carry of LR4)          ``model_ref``
 SR16   Freeze only with every ON phase limited     ``top_count_change_oc``
 SR17   Precision stated for the recursion          ``comp``, ``model_ref``
-SR18   Sink limit above target                     ``top_startup_*`` (part)
+SR18   Sink limit in diode emulation, output band  ``top_startup_*`` (part)
+       after its release
 DP1    Integration held after a missed start       ``dpwm``
 DP2    Differential integration                    ``dpwm``, ``top_spread_nobal``
 DP3    Integration held after the fast path, a     ``dpwm``, ``top_hint_rampout``
