@@ -422,11 +422,12 @@ SR12   Diode emulation outside CLOSED              ``top_startup_*_0v9`` (part),
 SR13   Reciprocal valid at the hand-over, raw      ``model_ref``, ``div_arb``
        sample for the presets
 SR14   Soft-start timeout                          ``comp``, ``protect``, ``formal_protect``
-SR15   Low flag at onepu <= 0 and in skip mode     ``top_random_12``, ``top_light_skip_1``,
-                                                   ``model_ref``
+SR15   Low flag at onepu <= 0 (the skip-mode case  ``top_random_12``, ``top_light_skip_1``,
+       was dropped with the carry of LR4)          ``model_ref``
 SR16   Freeze only with every ON phase limited     ``top_count_change_oc``
 SR17   Precision stated for the recursion          ``comp``, ``model_ref``
-SR18   Sink limit above target                     ``top_startup_*`` (part)
+SR18   Sink limit in diode emulation, output band  ``top_startup_*`` (part)
+       after its release
 DP1    Integration held after a missed start       ``dpwm``
 DP2    Differential integration                    ``dpwm``, ``top_spread_nobal``
 DP3    Integration held after the fast path, a     ``dpwm``, ``top_hint_rampout``
@@ -444,8 +445,9 @@ covers LR3 and LR4.
 =====  ==========================================  ==========================================
 No.    Fix                                         Tests
 =====  ==========================================  ==========================================
-LR1    The slope trigger takes the sign of e       ``top_fp_release_*`` (the step after the
-                                                   releases), ``comp``, ``model_ref``
+LR1    The slope trigger takes the sign of e       ``top_fp_step_*``, ``top_fp_release_*``
+                                                   (the step after the releases), ``comp``,
+                                                   ``model_ref``
 LR2    Slope from the raw sample, armed by the     ``top_fp_release_*``, ``top_edge_c_*``,
        settle count                                ``top_edge_e_*``, ``comp``, ``model_ref``
 LR3    Output rule only with every phase in DCM,   ``top_skip_add_130a``,
@@ -543,6 +545,10 @@ Test                            Stimulus                                        
                                 frequency), four seeds. Releases 240 to 120 A     ``o_fast`` rises within 6
                                 and 240 to 40 A at 1 A/ns, then a 40 to 200 A     cycles of the sample
                                 step at 1 A/ns
+``top_fp_step_*``               As ``top_fp_release_*`` with the load line off,   As ``top_fp_release_*``
+                                one seed, the load brought to 40 A at 5 A/us
+                                instead of the fast release, so that the step is
+                                measured also where that release trips OV
 ==============================  ================================================  ==============================
 
 7.3 Overcurrent strobe count
