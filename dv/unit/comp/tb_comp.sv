@@ -168,7 +168,7 @@ module tb_comp;
   longint          accepts_seen;
   bit              trunc_hold;
   int              trunc_percent;
-  logic    [179:0] cfg_sent;
+  logic    [199:0] cfg_sent;
   bit              rv_ok_next;
   bit              rv_ok_due;
   longint          timeout_due;
@@ -224,8 +224,10 @@ module tb_comp;
     drop_clr    = 1'b0;
   endtask
 
-  function automatic logic [179:0] cfg_word();
+  function automatic logic [199:0] cfg_word();
     return {
+      cfg.settle_band,
+      cfg.settle_count,
       cfg.duty_min,
       cfg.duty_max,
       cfg.ss_step,
@@ -248,6 +250,7 @@ module tb_comp;
                      int'(cfg.ss_timeout), int'(cfg.vref), int'(cfg.skip_en), int'(cfg.period),
                      int'(cfg.min_on), int'(cfg.fp_entry), int'(cfg.fp_exit), int'(cfg.fp_slope),
                      int'(cfg.slope_en), int'(cfg.fp_max_on), int'(cfg.fp_holdoff));
+    mrm_ref_comp_settle(int'(cfg.settle_band), int'(cfg.settle_count));
     cfg_sent = cfg_word();
   endtask
 
@@ -262,23 +265,25 @@ module tb_comp;
   endtask
 
   task automatic random_cfg();
-    cfg.duty_min   = chance(50) ? 16'd0 : 16'(range(0, 3000));
-    cfg.duty_max   = chance(20) ? 16'hFFFF : 16'(range(3000, 20000));
-    cfg.ss_step    = chance(20) ? 16'hFFFF : 16'(range(1, 20000));
-    cfg.fp_entry   = chance(30) ? 16'hFFFF : 16'(range(0, 4000));
-    cfg.fp_exit    = s16_t'(range(-2000, 2000));
-    cfg.fp_slope   = chance(30) ? 16'hFFFF : 16'(range(0, 4000));
-    cfg.slope_en   = chance(50);
-    cfg.fp_max_on  = 16'(range(0, 6));
+    cfg.duty_min = chance(50) ? 16'd0 : 16'(range(0, 3000));
+    cfg.duty_max = chance(20) ? 16'hFFFF : 16'(range(3000, 20000));
+    cfg.ss_step = chance(20) ? 16'hFFFF : 16'(range(1, 20000));
+    cfg.fp_entry = chance(30) ? 16'hFFFF : 16'(range(0, 4000));
+    cfg.fp_exit = s16_t'(range(-2000, 2000));
+    cfg.fp_slope = chance(30) ? 16'hFFFF : 16'(range(0, 4000));
+    cfg.slope_en = chance(50);
+    cfg.fp_max_on = 16'(range(0, 6));
     cfg.fp_holdoff = 16'(range(0, 6));
-    cfg.rll        = 16'(range(0, 3000));
-    cfg.ll_en      = chance(60);
-    cfg.skip_en    = chance(40);
-    cfg.period     = period_t'(range(360, 900));
+    cfg.settle_band = chance(70) ? settle_band_t'(range(128, 512)) : settle_band_t'(range(0, 4095));
+    cfg.settle_count = chance(70) ? settle_count_t'(range(0, 12)) : settle_count_t'(range(0, 255));
+    cfg.rll = 16'(range(0, 3000));
+    cfg.ll_en = chance(60);
+    cfg.skip_en = chance(40);
+    cfg.period = period_t'(range(360, 900));
     cfg.ss_timeout = chance(40) ? 16'(range(0, 2)) : RST_SS_TIMEOUT;
-    cfg.min_on     = 8'(range(0, 40));
-    cfg.vref       = chance(5) ? 16'(range(0, 1700)) : 16'(range(1700, 12800));
-    trunc_percent  = chance(30) ? 0 : range(5, 60);
+    cfg.min_on = 8'(range(0, 40));
+    cfg.vref = chance(5) ? 16'(range(0, 1700)) : 16'(range(1700, 12800));
+    trunc_percent = chance(30) ? 0 : range(5, 60);
   endtask
 
   // Designed banks for every phase count, or small random banks
@@ -931,6 +936,286 @@ module tb_comp;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Closed loop with the four banks designed and one of them active
+  // ---------------------------------------------------------------------------
+  // Designed sets for 8, 6, 7 and 1 phases in banks 0 to 3
+  localparam int BANK_DESIGN[NBANK] = '{7, 5, 6, 0};
+
+  task automatic closed_start(int active);
+    for (int n = 0; n < 64; n++) begin
+      step();
+      check_outputs();
+      idle_inputs();
+      rail_run = 1'b0;
+      if (n == 10) begin
+        cfg.ll_en  = 1'b0;
+        itot_valid = 1'b1;
+        itot       = '0;
+      end
+      if (n == 12) begin
+        cfg.duty_min  = 16'd0;
+        cfg.duty_max  = 16'hFFFF;
+        cfg.ss_step   = 16'hFFFF;
+        cfg.fp_entry  = 16'hFFFF;
+        cfg.fp_slope  = 16'hFFFF;
+        cfg.slope_en  = 1'b0;
+        cfg.vref      = RST_VREF;
+        cfg.skip_en   = 1'b0;
+        trunc_percent = 0;
+        trunc_hold    = 1'b0;
+      end
+
+      // one commit per bank, each applied at once while OFF
+      if (n >= 20 && n < 36 && n % 4 == 0) cfg.coef_shadow = designed[BANK_DESIGN[(n-20)/4]];
+      if (n >= 20 && n < 36 && n % 4 == 2) begin
+        coef_commit      = 1'b1;
+        coef_commit_bank = bank_t'((n - 20) / 4);
+      end
+      if (n == 40) begin
+        bank_change = 1'b1;
+        bank        = bank_t'(active);
+      end
+      if (n == 44) begin
+        send_rv(1'b1);
+        ff_valid     = 1'b1;
+        ff           = ff_t'(TWIN_FF);
+        ff_stale     = 1'b0;
+        phases_ready = 1'b1;
+      end
+      if (n == 63) rail_run = 1'b1;
+      end_cycle();
+    end
+
+    next_sample = cycle + 30;
+    while (mrm_ref_comp_get(
+        "state"
+    ) != LOOP_CLOSED) begin
+      step();
+      check_outputs();
+      idle_inputs();
+      if (cycle >= next_sample) begin
+        err_valid   = 1'b1;
+        err_raw     = '0;
+        err_filt    = '0;
+        next_sample = cycle + 24;
+      end
+      end_cycle();
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Bank change with a constant error, against the same run without it
+  // ---------------------------------------------------------------------------
+  localparam int PAIR_HOLD = 300;
+  localparam int PAIR_AFTER = 4;
+  localparam int PAIR_TOL = 1;
+
+  longint pair_model[$];
+  longint pair_rtl  [$];
+  longint pair_p    [$];
+
+  // The request lands three cycles after the accept of update PAIR_HOLD - 1,
+  // so update PAIR_HOLD is the change update and PAIR_HOLD + 1 the first
+  // update with the new bank.
+  task automatic pair_run(int from, int to, bit change, longint e_hold);
+    int updates = 0;
+    bit capture = 1'b0;
+
+    closed_start(from);
+    pair_model.delete();
+    pair_rtl.delete();
+    pair_p.delete();
+    while (updates < PAIR_HOLD + PAIR_AFTER || cycle - last_accept <= SETTLE) begin
+      step();
+      check_outputs();
+      if (capture && duty_valid) pair_rtl.push_back(longint'(duty));
+      idle_inputs();
+      if (cycle >= next_sample && updates < PAIR_HOLD + PAIR_AFTER) begin
+        err_valid   = 1'b1;
+        err_filt    = verrf_t'(-e_hold);
+        err_raw     = verr_t'((-e_hold) >>> VERRF_FRAC);
+        next_sample = cycle + 24;
+      end
+      if (change && updates == PAIR_HOLD && cycle == last_accept + 3) begin
+        bank_change = 1'b1;
+        bank        = bank_t'(to);
+      end
+      end_cycle();
+      if (err_valid) begin
+        capture = 1'b1;
+        updates++;
+        pair_model.push_back(mrm_ref_comp_get("duty"));
+        pair_p.push_back(mrm_ref_comp_get("p"));
+        check("e held over the pair run", mrm_ref_comp_get("e"), e_hold);
+      end
+    end
+    check("duties of the pair run", pair_rtl.size(), pair_model.size());
+    check("active bank after the pair run", mrm_ref_comp_get("bank"), change ? to : from);
+  endtask
+
+  task automatic bank_pairs();
+    longint plain[$];
+    longint e_hold;
+    longint diff;
+    longint worst_change = 0;
+    longint worst_next = 0;
+    longint worst_settle = 0;
+
+    for (int from = 0; from < NBANK; from ++) begin
+      for (int to = 0; to < NBANK; to++) begin
+        e_hold = ((from + to) % 2 == 0) ? 384 : -384;
+        pair_run(from, to, 1'b0, e_hold);
+        plain = pair_model;
+        pair_run(from, to, 1'b1, e_hold);
+        if (pair_rtl.size() < PAIR_HOLD + 2 || plain.size() < PAIR_HOLD + 2) continue;
+
+        // P must have reached its DC value before the change for the
+        // comparison to hold
+        diff = pair_p[PAIR_HOLD-1] - pair_p[PAIR_HOLD-2];
+        if (diff < 0) diff = -diff;
+        if (diff > worst_settle) worst_settle = diff;
+        check_true($sformatf("bank %0d to %0d: P settled before the change", from, to),
+                   diff < (1 << (P_W - U_W)));
+
+        // The change update gives its duty before the change
+        check($sformatf("bank %0d to %0d: duty of the change update", from, to),
+              pair_rtl[PAIR_HOLD], plain[PAIR_HOLD]);
+        diff = pair_rtl[PAIR_HOLD] - plain[PAIR_HOLD];
+        if (diff < 0) diff = -diff;
+        if (diff > worst_change) worst_change = diff;
+
+        diff = pair_rtl[PAIR_HOLD+1] - plain[PAIR_HOLD+1];
+        if (diff < 0) diff = -diff;
+        if (diff > worst_next) worst_next = diff;
+        check_true($sformatf(
+                   "bank %0d to %0d: first duty of the new bank within %0d LSB without the change",
+                   from,
+                   to,
+                   PAIR_TOL
+                   ), diff <= PAIR_TOL);
+        if (trace) begin
+          $display("trace pair %0d to %0d e %0d: duty %0d/%0d then %0d/%0d without/with", from, to,
+                   e_hold, plain[PAIR_HOLD], pair_rtl[PAIR_HOLD], plain[PAIR_HOLD+1],
+                   pair_rtl[PAIR_HOLD+1]);
+        end
+      end
+    end
+    $display(
+        "bank pairs: %0d ordered pairs, duty shift at the change update %0d LSB, at the next %0d LSB, P step before the change %0d",
+        NBANK * NBANK, worst_change, worst_next, worst_settle);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Slope trigger armed by the settle count
+  // ---------------------------------------------------------------------------
+  // One update with raw sample raw (filter off, no droop). rose is set when
+  // the fast output rises before the next sample.
+  task automatic settle_update(int raw, output bit rose);
+    bit fast_before;
+    rose = 1'b0;
+    while (cycle < next_sample) begin
+      step();
+      check_outputs();
+      idle_inputs();
+      end_cycle();
+    end
+    step();
+    check_outputs();
+    idle_inputs();
+    fast_before = fast;
+    err_valid   = 1'b1;
+    err_raw     = verr_t'(raw);
+    err_filt    = verrf_t'(raw * 64);
+    next_sample = cycle + 24;
+    end_cycle();
+    repeat (20) begin
+      step();
+      check_outputs();
+      idle_inputs();
+      if (fast && !fast_before) rose = 1'b1;
+      end_cycle();
+    end
+  endtask
+
+  // Overshoot of 5 mV and a return in 2 mV steps through the setpoint
+  localparam int RETURN_RAW[5] = '{10, 6, 2, -2, -6};
+
+  task automatic settle_quiet(int updates);
+    bit rose;
+    repeat (updates) settle_update(0, rose);
+  endtask
+
+  task automatic settle_run();
+    bit rose;
+    bit any;
+    int count;
+
+    closed_start(0);
+    count            = range(SETTLE_COUNT_MIN, 30);
+    cfg.slope_en     = 1'b1;
+    cfg.fp_slope     = 16'd192;
+    cfg.fp_entry     = 16'd3840;
+    cfg.fp_exit      = 16'sd640;
+    cfg.fp_max_on    = 16'd2;
+    cfg.fp_holdoff   = 16'd32;
+    cfg.settle_band  = settle_band_t'(256);
+    cfg.settle_count = settle_count_t'(count);
+    settle_quiet(count + 4);
+
+    // A 4-LSB fall after count settled updates trips
+    settle_update(-4, rose);
+    check_true("slope trip after the settle count", rose);
+    settle_quiet(40 + count);
+
+    // An overshoot disarms, so a fall one update short of the count does not trip
+    settle_update(5, rose);
+    check_true("no trip on the overshoot", !rose);
+    settle_quiet(count - 1);
+    settle_update(-4, rose);
+    check_true("no slope trip one update short of the count", !rose);
+    settle_update(-8, rose);
+    check_true("slope trip once the count is reached", rose);
+    settle_quiet(40 + count);
+
+    // Steep return through the setpoint after an overshoot
+    any = 1'b0;
+    foreach (RETURN_RAW[k]) begin
+      settle_update(RETURN_RAW[k], rose);
+      any |= rose;
+    end
+    check_true("no slope trip on the return from an overshoot", !any);
+    settle_quiet(count + 4);
+
+    // An output low by more than the band also clears the count. Steps of
+    // 3 LSB give a slope of 192, which does not trip.
+    settle_update(-3, rose);
+    settle_update(-6, rose);
+    settle_update(-6, rose);
+    settle_update(-3, rose);
+    check_true("no trip on 3-LSB steps", !rose);
+    settle_quiet(count - 2);
+    settle_update(-4, rose);
+    check_true("no slope trip after an output low by more than the band", !rose);
+    settle_quiet(40 + count);
+
+    // The level trigger is armed while the slope is not
+    settle_update(5, rose);
+    settle_update(-62, rose);
+    check_true("level trip while the slope trigger is disarmed", rose);
+    settle_quiet(40);
+
+    // Slope trigger off
+    cfg.slope_en = 1'b0;
+    settle_quiet(count + 4);
+    settle_update(-4, rose);
+    check_true("no slope trip with SLOPE_EN clear", !rose);
+    settle_quiet(4);
+    cfg.fp_entry = 16'hFFFF;
+    cfg.fp_slope = 16'hFFFF;
+    settle_quiet(2);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -942,6 +1227,8 @@ module tb_comp;
     cfg.fp_max_on    = RST_FP_MAX_ON;
     cfg.fp_holdoff   = RST_FP_HOLDOFF;
     cfg.fp_exit      = RST_FP_EXIT;
+    cfg.settle_band  = RST_SETTLE_BAND;
+    cfg.settle_count = RST_SETTLE_COUNT;
     cfg.vref         = RST_VREF;
     cfg.period       = RST_PERIOD;
     cfg.ss_timeout   = RST_SS_TIMEOUT;
@@ -1044,6 +1331,8 @@ module tb_comp;
 
     random_run(RANDOM_UPDATES / 2);
     twin_run(TWIN_UPDATES);
+    settle_run();
+    bank_pairs();
 
     repeat (SETTLE + 2) begin
       step();
