@@ -622,6 +622,14 @@ settle count, so the slope trigger stays disarmed until the output has stayed
 inside SETTLE_BAND for SETTLE_COUNT updates. With the load line on, the droop
 steps of e no longer reach the slope.
 
+The level trigger stays armed after a release. At 1 MHz and 13.2 V the
+output undershoots by up to 20.5 mV (e = 2624) about 12 us after a 240 A to
+120 A release, once the integrator has absorbed the overshoot, so a level
+trigger at FP_ENTRY 2560 enters there (``top_edge_a_1mhz``,
+``top_edge_c_1mhz``). With FP_MAX_ON 1 the output recovers. With FP_MAX_ON 2
+the pulse raised the phase currents from 106 A to 296 A against a 120 A load
+and tripped OV at 0.855 V. At 400 kHz no release entered.
+
 FP_ENTRY must lie above the closed-ramp band B of section 5.5 (1504, or
 11.75 mV, at the reset VREF and SS_STEP), because the loop may enter CLOSED
 with an error up to B.
