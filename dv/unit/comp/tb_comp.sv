@@ -1139,10 +1139,15 @@ module tb_comp;
 
   // Overshoot of 5 mV and a return in 2 mV steps through the setpoint
   localparam int RETURN_RAW[5] = '{10, 6, 2, -2, -6};
+  localparam int LOW_RAW[4] = '{-3, -6, -6, -3};
 
-  task automatic settle_quiet(int updates);
+  task automatic settle_quiet(int updates, output bit any);
     bit rose;
-    repeat (updates) settle_update(0, rose);
+    any = 1'b0;
+    repeat (updates) begin
+      settle_update(0, rose);
+      any |= rose;
+    end
   endtask
 
   task automatic settle_run();
@@ -1160,22 +1165,25 @@ module tb_comp;
     cfg.fp_holdoff   = 16'd32;
     cfg.settle_band  = settle_band_t'(256);
     cfg.settle_count = settle_count_t'(count);
-    settle_quiet(count + 4);
+    settle_quiet(count + 4, any);
+    check_true("no trip while the output is steady", !any);
 
     // A 4-LSB fall after count settled updates trips
     settle_update(-4, rose);
     check_true("slope trip after the settle count", rose);
-    settle_quiet(40 + count);
+    settle_quiet(40 + count, any);
 
-    // An overshoot disarms, so a fall one update short of the count does not trip
+    // An overshoot disarms, so neither the fall back to the setpoint nor a
+    // fall one update short of the count trips
     settle_update(5, rose);
     check_true("no trip on the overshoot", !rose);
-    settle_quiet(count - 1);
+    settle_quiet(count - 1, any);
+    check_true("no slope trip on the fall after the overshoot", !any);
     settle_update(-4, rose);
     check_true("no slope trip one update short of the count", !rose);
     settle_update(-8, rose);
     check_true("slope trip once the count is reached", rose);
-    settle_quiet(40 + count);
+    settle_quiet(40 + count, any);
 
     // Steep return through the setpoint after an overshoot
     any = 1'b0;
@@ -1184,35 +1192,36 @@ module tb_comp;
       any |= rose;
     end
     check_true("no slope trip on the return from an overshoot", !any);
-    settle_quiet(count + 4);
+    settle_quiet(count + 4, any);
 
     // An output low by more than the band also clears the count. Steps of
     // 3 LSB give a slope of 192, which does not trip.
-    settle_update(-3, rose);
-    settle_update(-6, rose);
-    settle_update(-6, rose);
-    settle_update(-3, rose);
-    check_true("no trip on 3-LSB steps", !rose);
-    settle_quiet(count - 2);
+    any = 1'b0;
+    foreach (LOW_RAW[k]) begin
+      settle_update(LOW_RAW[k], rose);
+      any |= rose;
+    end
+    check_true("no trip on 3-LSB steps", !any);
+    settle_quiet(count - 2, any);
     settle_update(-4, rose);
     check_true("no slope trip after an output low by more than the band", !rose);
-    settle_quiet(40 + count);
+    settle_quiet(40 + count, any);
 
     // The level trigger is armed while the slope is not
     settle_update(5, rose);
     settle_update(-62, rose);
     check_true("level trip while the slope trigger is disarmed", rose);
-    settle_quiet(40);
+    settle_quiet(40, any);
 
     // Slope trigger off
     cfg.slope_en = 1'b0;
-    settle_quiet(count + 4);
+    settle_quiet(count + 4, any);
     settle_update(-4, rose);
     check_true("no slope trip with SLOPE_EN clear", !rose);
-    settle_quiet(4);
+    settle_quiet(4, any);
     cfg.fp_entry = 16'hFFFF;
     cfg.fp_slope = 16'hFFFF;
-    settle_quiet(2);
+    settle_quiet(2, any);
   endtask
 
   // ---------------------------------------------------------------------------
