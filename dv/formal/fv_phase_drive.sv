@@ -44,7 +44,10 @@ module fv_phase_drive
     input logic                                      i_next_short,
     input logic                                      i_next_short_carry,
     input logic                                      i_skip_mode,
-    input logic                                      i_ss_skip,
+    input logic                                      i_open_skip,
+    input logic         [     NPH-1:0]               i_rule_armed,
+    input logic                                      i_rail_off,
+    input period_t                                   i_next_base,
     input logic         [     NPH-1:0]               i_zc
 );
 
@@ -176,13 +179,17 @@ module fv_phase_drive
         .i_min_on          (i_cfg.min_on),
         .i_min_off         (i_cfg.min_off),
         .i_skip_mode       (i_skip_mode),
-        .i_ss_skip         (i_ss_skip),
+        .i_open_skip       (i_open_skip),
+        .i_rule_armed      (i_rule_armed[p]),
+        .i_rail_off        (i_rail_off),
         .i_fast            (i_fast),
         .i_member          (i_member[p]),
         .i_start_hit       (i_start_hit[p]),
         .i_next_load       (i_next_load[p]),
         .i_next_dp         (i_next_dp),
         .i_next_frac       (i_next_frac),
+        .i_next_base       (i_next_base),
+        .i_next_min_on     (i_cfg.min_on),
         .i_next_on         (i_next_on),
         .i_next_on_carry   (i_next_on_carry),
         .i_next_short      (i_next_short),
@@ -194,7 +201,10 @@ module fv_phase_drive
         .i_zc              (i_zc[p]),
         .o_pwm             (pwm[p]),
         .o_period_start    (period_start[p]),
-        .o_truncated       (truncated[p])
+        .o_truncated       (truncated[p]),
+        .o_output_skip     (),
+        .o_dcm             (),
+        .o_dp              ()
     );
   end
 

@@ -50,6 +50,8 @@ module sim_phase_drive;
   period_t                                   next_on_carry;
   logic                                      skip_mode;
   logic                                      ss_skip;
+  logic         [     NPH-1:0]               rule_armed;
+  period_t                                   next_base;
   logic         [     NPH-1:0]               zc;
 
   initial clk = 1'b0;
@@ -90,7 +92,10 @@ module sim_phase_drive;
       .i_next_short      (next_on < period_t'(cfg.min_on)),
       .i_next_short_carry(next_on_carry < period_t'(cfg.min_on)),
       .i_skip_mode       (skip_mode),
-      .i_ss_skip         (ss_skip),
+      .i_open_skip       (ss_skip),
+      .i_rule_armed      (rule_armed),
+      .i_rail_off        (!cfg.rail_en),
+      .i_next_base       (next_base),
       .i_zc              (zc)
   );
 
@@ -159,6 +164,8 @@ module sim_phase_drive;
     next_on_carry   = '0;
     skip_mode       = 1'b0;
     ss_skip         = 1'b0;
+    rule_armed      = '0;
+    next_base       = '0;
     zc              = '0;
     period          = 24;
     count           = 0;
@@ -220,6 +227,10 @@ module sim_phase_drive;
       next_frac     = duty_t'($urandom);
       skip_mode     = flip(skip_mode, 2000);
       ss_skip       = flip(ss_skip, ss_skip ? 20 : 4000);
+      next_base     = period_t'($urandom % (period + 1));
+      for (int p = 0; p < NPH; p++) begin
+        rule_armed[p] = flip(rule_armed[p], rule_armed[p] ? 50 : 2000);
+      end
       zc            = NPH'($urandom) & NPH'($urandom) & NPH'($urandom);
       @(negedge clk);
     end

@@ -42,6 +42,7 @@ module tb_phase_balance;
   logic                                       rail_run;
   logic        [     NPH-1:0]                 force_low;
   logic        [     NPH-1:0]                 truncated;
+  logic        [     NPH-1:0]                 output_skip;
   loop_state_e                                loop_state;
   logic                                       fast;
   logic                                       itot_valid;
@@ -83,6 +84,7 @@ module tb_phase_balance;
       .i_rail_run        (rail_run),
       .i_force_low       (force_low),
       .i_truncated       (truncated),
+      .i_output_skip     (output_skip),
       .i_loop_state      (loop_state),
       .i_fast            (fast),
       .i_itot_valid      (itot_valid),
@@ -493,6 +495,7 @@ module tb_phase_balance;
     itot_valid  = 1'b0;
     share_valid = 1'b0;
     truncated   = '0;
+    output_skip = '0;
 
     // Power stages: ready follows the enable after a wake or fall delay
     for (int p = 0; p < NPH; p++) begin
@@ -549,12 +552,17 @@ module tb_phase_balance;
         for (int p = 0; p < NPH; p++) avg[p] = ical_t'(wild ? wild_avg() : realistic_avg(p));
     end
 
-    // Truncation pulses on switching phases, never in the cycle of a quotient
+    // Truncation and output-rule skip pulses on switching phases, never in
+    // the cycle of a quotient. Either freezes the phase for its update.
     if (!share_now && trunc_rate > 0) begin
       for (int p = 0; p < NPH; p++) begin
         if (switching[p] && pick(0, 99999) < trunc_rate) begin
           truncated[p]  = 1'b1;
           trunc_seen[p] = 1'b1;
+        end
+        if (switching[p] && pick(0, 99999) < trunc_rate) begin
+          output_skip[p] = 1'b1;
+          trunc_seen[p]  = 1'b1;
         end
       end
     end
@@ -951,6 +959,7 @@ module tb_phase_balance;
     rail_run       = 1'b1;
     force_low      = '0;
     truncated      = '0;
+    output_skip    = '0;
     loop_state     = LOOP_WAIT;
     fast           = 1'b0;
     itot           = '0;
