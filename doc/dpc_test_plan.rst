@@ -51,6 +51,12 @@ A test passes when it reports no failed check and at least one passed check.
 Each test prints its measured figures on lines of the form
 ``FIGURE test name value``.
 
+The testbench also runs in Verilator 5.052, which measures line and branch
+coverage. It must be built there without inlining its functions and tasks
+(``-fno-inline-funcs``, with ``-Wno-IMPURE``), as the regulator bench is.
+With inlining, one generated C++ file of the bench had not compiled after 9
+minutes, and without it the whole bench builds in about 3 minutes.
+
 2 Features
 ==========
 
@@ -79,8 +85,10 @@ Stale sensors                       BS 4.2        ``dpc_stale``, ``dpc_causes``
 Telemetry capture and interval      BS 5.1        ``dpc_tlm_hold``, ``dpc_dp5``
 Holding register and overrun        BS 5.2        ``dpc_tlm_hold``
 Telemetry stale, safe demand        BS 5.3, 6.6   ``dpc_tlm_stale``
-Power, energy, averages             BS 6.2        ``dpc_pl1``, ``dpc_pl2``, ``dpc_dp3``
-PI limiters                         BS 6.3, 6.4   ``dpc_pl1``, ``dpc_pl2``, ``dpc_dp3``
+Power, energy, averages             BS 6.2        ``dpc_limiter``, ``dpc_dp5``, ``dpc_pl1``,
+                                                  ``dpc_pl2``, ``dpc_dp3``
+PI limiters                         BS 6.3, 6.4   ``dpc_limiter``, ``dpc_pl1``, ``dpc_pl2``,
+                                                  ``dpc_dp3``
 Current limiter                     BS 6.5        ``dpc_icc``
 Class split                         BS 6.6        ``dpc_dp4``, ``dpc_tlm_stale``, ``dpc_icc``
 Enable, drain and OFF               BS 7.1        ``dpc_drain``, ``dpc_floor``
@@ -93,7 +101,10 @@ Mode changes while running          all           ``dpc_random_1`` to ``dpc_rand
 ==================================  ============  ==========================================
 
 BS is the DPC Block Specification and IS the DPC Interface Specification.
-The random tests change modes, class maps, thresholds, exponents, enables,
+``dpc_limiter`` keeps its own averages, integrators and demands by the rules
+of the Block Specification, section 6, with random exponents, limits and
+gains, and compares them with the registers after every update. The random
+tests change modes, class maps, thresholds, exponents, enables,
 strobe spacing and alert while traffic runs. Odd seeds drive the sensors
 and telemetry from the plant with random workloads, and even seeds drive
 them directly.
@@ -110,6 +121,9 @@ Levels and enables equal the C model            ``mrm_dpc_model_checker``
 Read data and responses equal the C model       ``mrm_dpc_model_checker``
 Level at most 256                               ``a_level_range``
 Level 256 never enables, level 0 always does    ``a_level_256_blocks``, ``a_level_0_enables``
+Every enable equals the bit-reversed pattern     ``a_pattern``
+of a counter at 0 before edge r + 2, with the
+level loaded at the same edge
 A fall of at most RELEASE.STEP                  ``a_release_step``
 First fall no sooner than HOLD plus one         ``a_release_rate``
 interval after a rise, then one interval apart
@@ -146,14 +160,18 @@ DP2    Disable while every cluster is at 256 from a       ``dpc_drain``
        the drain still throttles, and the state reaches
        OFF only at level 0
 DP3    Writes of both exponents up and down while         ``dpc_dp3``
-       capped. The average moves by less than 3% across
-       the write and the demand steps by no more than
-       twice its largest change between updates before
-DP4    Class-map and ceiling writes while capped, with    ``dpc_dp4``
-       the total of the levels equal to the demand after
-       each, and the PL1 target met with one coefficient
-       set for 1, 4 and 16 clusters in class 0 and with
-       an empty class
+       capped, inside the stable range of the
+       recommended gains. The average moves by less than
+       3% across the write, and the demand changes by no
+       more than twice its largest change between
+       updates at the old or the new exponent, plus 8
+DP4    Class-map and ceiling writes while capped. After   ``dpc_dp4``
+       each, the total of the levels equals the demand,
+       and the demand changes by no more than twice its
+       largest change between updates before, plus 8.
+       The PL1 and PL2 targets are met with one
+       coefficient set for 1, 4 and 16 clusters in class
+       0 and with an empty class
 DP5    Energy read as a snapshot across more than 50      ``dpc_dp5``
        low-word carries, each value equal to the sum at
        some commit as the testbench keeps it, and the
@@ -167,8 +185,15 @@ which shares it.
 5 Figures
 =========
 
-The figures below are measured and printed by the tests. The targets are
-those of the DPC Block Specification and its recommended settings.
+The figures below are measured and printed by the tests. The power-cap
+tests run the recommended settings of the DPC Block Specification, section 9,
+on the plant at full work. The offered power is the mean of 16 updates with
+the limiters off, and PL1 is set to it divided by 1.3 and PL2 to it divided
+by 1.5. The PL1 figure is the mean of AVG_LONG over 64 updates that start 5
+long time constants after the limiter is enabled. The PL2 burst starts from
+a workload of 0.2 with the limiter settled, and its figure is the highest
+AVG_SHORT of the 200 updates that start 3 short time constants after the
+burst.
 
 ===============================================  ==================  =====================
 Figure                                           Target              Test
@@ -178,7 +203,7 @@ and to the first blocked cycle at level 256
 First blocked cycle at a lower level L           512 / L cycles      ``dpc_droop_latency``
 Long average, offered load 30% over PL1, after   within 1% of PL1    ``dpc_pl1``, ``dpc_dp4``
 5 long time constants
-Short average, burst 50% over PL2, after 3       at most 2% over     ``dpc_pl2``
+Short average, burst 50% over PL2, after 3       at most 2% over     ``dpc_pl2``, ``dpc_dp4``
 short time constants                             PL2
 First-droop minimum of an all-cluster burst      measured only       ``dpc_first_droop``
 from idle, with and without the droop path

@@ -40,7 +40,12 @@ module mrm_dpc_port_checker
   logic [2:0] run_history;
   logic       running;
 
+  // The outputs are judged from the second edge, after the first edge has
+  // seen the reset input low
+  bit         started = 0;
+
   always_ff @(posedge i_clk) run_history <= {run_history[1:0], i_rst_n};
+  always_ff @(posedge i_clk) started <= 1;
   assign running = i_rst_n && (&run_history);
 
   // ---------------------------------------------------------------------------
@@ -48,21 +53,23 @@ module mrm_dpc_port_checker
   // ---------------------------------------------------------------------------
   // A write is applied when its response rises, which is two edges after it
   // took effect, so the next fall of every cluster after a change is not
-  // timed.
-  addr_t       aw_queue      [$];
-  data_t       w_data_queue  [$];
-  logic  [3:0] w_strb_queue  [$];
-  bit          bvalid_prev;
-  bit          bready_prev;
-  data_t       hold_word;
-  data_t       release_word;
-  int unsigned hold_cfg;
-  int unsigned step_cfg;
-  int unsigned interval_cfg;
-  int unsigned step_prev;
-  int unsigned release_epoch = 0;
+  // timed. The settings are tracked ahead of the level checks in the same
+  // process, so that a fall and the response that explains it are seen in a
+  // fixed order.
+  addr_t             aw_queue          [$];
+  data_t             w_data_queue      [$];
+  logic        [3:0] w_strb_queue      [$];
+  bit                bvalid_prev;
+  bit                bready_prev;
+  data_t             hold_word;
+  data_t             release_word;
+  int unsigned       hold_cfg;
+  int unsigned       step_cfg;
+  int unsigned       interval_cfg;
+  int unsigned       step_prev;
+  int unsigned       release_epoch = 0;
 
-  always @(posedge i_clk) begin
+  function automatic void track_settings();
     addr_t addr;
     data_t data;
     data_t mask;
@@ -70,11 +77,11 @@ module mrm_dpc_port_checker
       aw_queue.delete();
       w_data_queue.delete();
       w_strb_queue.delete();
-      bvalid_prev     = 0;
-      bready_prev     = 0;
-      hold_word       = data_t'(RST_HOLD);
-      release_word    = {RST_RELEASE_INT, 7'h0, RST_RELEASE_STEP};
-      step_prev       = RST_RELEASE_STEP;
+      bvalid_prev  = 0;
+      bready_prev  = 0;
+      hold_word    = data_t'(RST_HOLD);
+      release_word = {RST_RELEASE_INT, 7'h0, RST_RELEASE_STEP};
+      step_prev    = RST_RELEASE_STEP;
     end else begin
       if (o_axil_bvalid && (!bvalid_prev || bready_prev) && aw_queue.size() > 0 &&
           w_data_queue.size() > 0) begin
@@ -83,12 +90,12 @@ module mrm_dpc_port_checker
         mask = strobe_mask(w_strb_queue.pop_front());
         if (o_axil_bresp == RESP_OKAY) begin
           if ({addr[ADDR_W-1:2], 2'b00} == DA_HOLD) begin
-            hold_word       = merge(hold_word, data, mask);
+            hold_word = merge(hold_word, data, mask);
             release_epoch++;
           end
           if ({addr[ADDR_W-1:2], 2'b00} == DA_RELEASE) begin
-            step_prev       = step_cfg;
-            release_word    = merge(release_word, data, mask);
+            step_prev    = step_cfg;
+            release_word = merge(release_word, data, mask);
             release_epoch++;
           end
         end
@@ -104,7 +111,7 @@ module mrm_dpc_port_checker
     hold_cfg     = hold_word[HOLD_W-1:0];
     step_cfg     = release_word[RELEASE_STEP_LO+:LEVEL_W];
     interval_cfg = release_word[RELEASE_INT_LO+:INTERVAL_CNT_W];
-  end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Per-cluster level history
@@ -129,6 +136,7 @@ module mrm_dpc_port_checker
 
   always @(posedge i_clk) begin
     bit changed;
+    track_settings();
     changed    = release_epoch != epoch_seen;
     epoch_seen = release_epoch;
     for (int c = 0; c < NC; c++) begin
@@ -163,10 +171,10 @@ module mrm_dpc_port_checker
             if (fall_seen[c]) rate_ok[c] = since_fall[c] >= interval_cfg;
             else rate_ok[c] = since_rise[c] >= hold_cfg + interval_cfg;
           end
-          since_fall[c]     = 0;
-          fall_seen[c]      = 1;
-          interval_void[c]  = 0;
-          step_loose[c]     = 0;
+          since_fall[c]    = 0;
+          fall_seen[c]     = 1;
+          interval_void[c] = 0;
+          step_loose[c]    = 0;
         end
 
         // Enabled count over the last WINDOW cycles at a constant level
@@ -179,6 +187,37 @@ module mrm_dpc_port_checker
         level_prev[c] = o_level[c];
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue-enable pattern
+  // ---------------------------------------------------------------------------
+  // The pattern counter is 0 before edge r + 2 when the reset input is first
+  // sampled high at edge r, and the enable loaded at an edge compares it with
+  // the level loaded at the same edge.
+  longint edge_index = 0;
+  longint release_index = -1;
+  bit     rst_prev = 0;
+  bit     pattern_ok = 1;
+  int     pattern_cluster;
+
+  always @(posedge i_clk) begin
+    pattern_t count;
+    pattern_ok      = 1;
+    pattern_cluster = -1;
+    if (i_rst_n && !rst_prev) release_index = edge_index;
+    if (!i_rst_n) release_index = -1;
+    if (release_index >= 0 && edge_index >= release_index + 3) begin
+      count = pattern_t'(edge_index - release_index - 3);
+      for (int c = 0; c < NC; c++) begin
+        if (o_issue_en[c] !== ((9'(bitrev8(count)) + 9'(c * (256 / NC))) % 256 >= o_level[c])) begin
+          pattern_ok      = 0;
+          pattern_cluster = c;
+        end
+      end
+    end
+    rst_prev = i_rst_n;
+    edge_index++;
   end
 
   // Clusters enabled in a cycle in which every level is the same
@@ -225,37 +264,52 @@ module mrm_dpc_port_checker
 
     a_window_count :
     assert property (@(posedge i_clk) running |-> window_ok[c])
-    else check(0, $sformatf("cluster %0d: %0d enabled cycles of 256 at level %0d",
-                            c, enabled_count[c], o_level[c]));
+    else
+      check(0, $sformatf(
+            "cluster %0d: %0d enabled cycles of 256 at level %0d", c, enabled_count[c], o_level[c]
+            ));
   end
+
+  a_pattern :
+  assert property (@(posedge i_clk) pattern_ok)
+  else
+    check(0, $sformatf("cluster %0d enable differs from the bit-reversed pattern", pattern_cluster
+          ));
 
   a_equal_level_spread :
   assert property (@(posedge i_clk) running |-> spread_ok)
   else check(0, $sformatf("%0d clusters enabled at common level %0d", enabled_now, o_level[0]));
 
-  // Fail-open from the first edge with the reset input low until the release
+  // Fail-open from the first edge with the reset input low until the release,
+  // and no transfer until the internal reset is released two cycles after the
+  // reset input is first sampled high
   a_reset_fail_open :
-  assert property (@(posedge i_clk) !$past(i_rst_n) || !$past(i_rst_n, 2) || !$past(i_rst_n, 3) |->
-      o_issue_en == '1 && o_level == '0 && !o_irq)
+  assert property (@(posedge i_clk)
+      started && !(&run_history) |-> o_issue_en == '1 && o_level == '0 && !o_irq)
   else check(0, "outputs not fail-open in reset");
 
-  // No transfer until the internal reset is released, two cycles after the
-  // reset input is first sampled high
   a_reset_no_ready :
-  assert property (@(posedge i_clk) !i_rst_n || !$past(i_rst_n) || !$past(i_rst_n, 2) |->
+  assert property (@(posedge i_clk)
+      !(i_rst_n && run_history[0] && run_history[1]) |->
       !o_axil_awready && !o_axil_wready && !o_axil_arready && !o_axil_bvalid && !o_axil_rvalid)
   else check(0, "bus ready or response in reset");
 
   a_bvalid_held :
   assert property (@(posedge i_clk)
       i_rst_n && o_axil_bvalid && !i_axil_bready |=>
-      !i_rst_n || (o_axil_bvalid && $stable(o_axil_bresp)))
+      !i_rst_n || (o_axil_bvalid && $stable(
+      o_axil_bresp
+  )))
   else check(0, "bvalid or bresp changed before bready");
 
   a_rvalid_held :
   assert property (@(posedge i_clk)
       i_rst_n && o_axil_rvalid && !i_axil_rready |=>
-      !i_rst_n || (o_axil_rvalid && $stable(o_axil_rdata) && $stable(o_axil_rresp)))
+      !i_rst_n || (o_axil_rvalid && $stable(
+      o_axil_rdata
+  ) && $stable(
+      o_axil_rresp
+  )))
   else check(0, "rvalid, rdata or rresp changed before rready");
 
   a_bresp_legal :
@@ -297,8 +351,13 @@ module mrm_dpc_port_checker
   cover property (@(posedge i_clk) i_rst_n && (i_axil_awvalid || i_axil_arvalid) ##1 !i_rst_n);
 
   c_first_cycle_access :
-  cover property (@(posedge i_clk) i_rst_n && $past(i_rst_n) && $past(i_rst_n, 2) &&
-                  !$past(i_rst_n, 3) && i_axil_arvalid && o_axil_arready);
+  cover property (@(posedge i_clk) i_rst_n && $past(
+      i_rst_n
+  ) && $past(
+      i_rst_n, 2
+  ) && !$past(
+      i_rst_n, 3
+  ) && i_axil_arvalid && o_axil_arready);
 `endif
 
   // ---------------------------------------------------------------------------

@@ -10,7 +10,7 @@ package mrm_dpc_tb_pkg;
   int unsigned pass_count = 0;
   int unsigned fail_count = 0;
   int unsigned fail_print_limit = 40;
-  longint      cycle_now = 0;
+  longint cycle_now = 0;
 
   function automatic void check(input bit ok, input string what);
     if (ok) begin
@@ -19,10 +19,6 @@ package mrm_dpc_tb_pkg;
       fail_count++;
       if (fail_count <= fail_print_limit) $display("%0d FAIL %s", cycle_now, what);
     end
-  endfunction
-
-  function automatic void pass_n(input int unsigned count);
-    pass_count += count;
   endfunction
 
   function automatic void note(input string what);

@@ -6,7 +6,6 @@ module mrm_dpc_test_lib
   import mrm_axil_pkg::*;
   import mrm_dpc_pkg::*;
   import mrm_dpc_reg_pkg::*;
-  import mrm_dpc_dpi_pkg::*;
   import mrm_dpc_tb_pkg::*;
 #(
     parameter int NS = NS_MAX,
@@ -15,16 +14,6 @@ module mrm_dpc_test_lib
     input  logic i_clk,
     output logic o_rst_n
 );
-
-  localparam real CYCLES_PER_US = 360.0;
-
-  // CTRL words
-  localparam data_t CTRL_ON = 32'h1;
-  localparam data_t CTRL_DROOP = 32'h2;
-  localparam data_t CTRL_PL1 = 32'h4;
-  localparam data_t CTRL_PL2 = 32'h8;
-  localparam data_t CTRL_ICC = 32'h10;
-  localparam data_t CTRL_ALERT = 32'h20;
 
   longint cycle_r = 0;
   always @(posedge i_clk) cycle_r <= cycle_r + 1;
@@ -36,10 +25,6 @@ module mrm_dpc_test_lib
   // ---------------------------------------------------------------------------
   task automatic wait_cycles(input longint count);
     repeat (count) @(posedge i_clk);
-  endtask
-
-  task automatic wait_us(input real us);
-    wait_cycles(longint'(us * CYCLES_PER_US));
   endtask
 
   task automatic assert_reset();
@@ -139,11 +124,20 @@ module mrm_dpc_test_lib
   // ---------------------------------------------------------------------------
   // Common set-ups
   // ---------------------------------------------------------------------------
+  // Sensor of the region of a cluster, as the plant places them
+  function automatic int region_sensor(input int cluster);
+    return cluster * NS / NC;
+  endfunction
+
+  function automatic int region_cluster(input int sensor);
+    return sensor * NC / NS;
+  endfunction
+
   // Every sensor enabled, each cluster watching the sensor of its own region
   task automatic droop_setup(input int th1, input int th2, input int th3);
     wr(DA_SNS_EN, data_t'((1 << NS) - 1));
     wr(DA_THRESH, thresh_word(th1, th2, th3));
-    for (int c = 0; c < NC; c++) wr(a_cluster(c), cluster_word(1 << (c % NS), 0));
+    for (int c = 0; c < NC; c++) wr(a_cluster(c), cluster_word(1 << region_sensor(c), 0));
   endtask
 
   task automatic release_setup(input int hold, input int step, input int interval);
@@ -198,11 +192,21 @@ module mrm_dpc_test_lib
   // ---------------------------------------------------------------------------
   // Each read is compared with the model by the model checker, so reading the
   // results after every commit compares every committed update.
-  bit     results_on = 0;
-  int     results_read = 0;
-  addr_t  result_regs[] = '{DA_UPDATES, DA_POWER, DA_AVG_SHORT, DA_AVG_LONG, DA_CAP_DEMAND,
-                            DA_PL1_DEMAND, DA_PL2_DEMAND, DA_ICC_DEMAND, DA_DMAX,
-                            DA_ENERGY_LO, DA_ENERGY_HI};
+  bit results_on = 0;
+  int results_read = 0;
+  addr_t result_regs[] = '{
+      DA_UPDATES,
+      DA_POWER,
+      DA_AVG_SHORT,
+      DA_AVG_LONG,
+      DA_CAP_DEMAND,
+      DA_PL1_DEMAND,
+      DA_PL2_DEMAND,
+      DA_ICC_DEMAND,
+      DA_DMAX,
+      DA_ENERGY_LO,
+      DA_ENERGY_HI
+  };
 
   task automatic results_reader();
     int seen;
@@ -229,12 +233,5 @@ module mrm_dpc_test_lib
     results_on = 0;
     wait_cycles(200);
   endtask
-
-  // ---------------------------------------------------------------------------
-  // Model values
-  // ---------------------------------------------------------------------------
-  function automatic longint model(input string name, input int index = 0);
-    return dpc_ref_get(name, index);
-  endfunction
 
 endmodule

@@ -30,7 +30,8 @@ module mrm_dpc_tests_cap
   localparam real POWER_LSB_W = 1.0 / 256.0;
 
   function automatic bit own_test(input string name);
-    return name inside {"tlm_hold", "tlm_stale", "icc", "pl1", "pl2", "dp3", "dp4", "dp5"};
+    return name inside {"tlm_hold", "tlm_stale", "icc", "limiter", "pl1", "pl2", "dp3", "dp4",
+                        "dp5"};
   endfunction
 
   task automatic run(input string name);
@@ -38,6 +39,7 @@ module mrm_dpc_tests_cap
       "tlm_hold":  tlm_hold();
       "tlm_stale": tlm_stale();
       "icc":       icc();
+      "limiter":   limiter();
       "pl1":       pl1();
       "pl2":       pl2();
       "dp3":       dp3();
@@ -53,7 +55,7 @@ module mrm_dpc_tests_cap
 
   // Wait for the commit of the next strobe update seen through UPDATES
   task automatic wait_updates(input int count, input longint limit, output bit reached);
-    data_t data;
+    data_t  data;
     longint start;
     start   = tb_dpc.cycle;
     reached = 0;
@@ -76,8 +78,13 @@ module mrm_dpc_tests_cap
       expected = (c < r) ? q + 1 : q;
       total += tb_dpc.o_level[c];
       check(tb_dpc.o_level[c] == level_t'(expected), $sformatf(
-            "%s: cluster %0d level %0d, expected %0d of demand %0d", what, c, tb_dpc.o_level[c],
-            expected, demand));
+            "%s: cluster %0d level %0d, expected %0d of demand %0d",
+            what,
+            c,
+            tb_dpc.o_level[c],
+            expected,
+            demand
+            ));
     end
   endtask
 
@@ -175,12 +182,12 @@ module mrm_dpc_tests_cap
     tb_dpc.u_lib.wr(DA_SAFE_DEMAND, data_t'(safe));
     tb_dpc.u_lib.wait_cycles(3 * (SEQ_LEN + 1));
     check_split(safe, "new safe demand");
-    tb_dpc.u_lib.wr(a_ceil(0), 128);
+    tb_dpc.u_lib.wr(tb_dpc.u_lib.a_ceil(0), 128);
     tb_dpc.u_lib.wait_cycles(3 * (SEQ_LEN + 1));
     tb_dpc.u_lib.rd_check(DA_DMAX, 2048, "DMAX with CEIL0 at 128");
     tb_dpc.u_lib.rd_check(DA_CAP_DEMAND, 2048, "SAFE_DEMAND limited to DMAX");
     check_split(2048, "safe demand at DMAX");
-    tb_dpc.u_lib.wr(a_ceil(0), 256);
+    tb_dpc.u_lib.wr(tb_dpc.u_lib.a_ceil(0), 256);
 
     // Strobes resume: the stale flag falls and the limiters take over
     tb_dpc.u_drv.tlm_periodic(TLM_PERIOD, 16'h1800, 16'h0800);
@@ -195,13 +202,16 @@ module mrm_dpc_tests_cap
     tb_dpc.u_drv.tlm_periodic(0, 0, 0);
     tb_dpc.u_lib.wait_cycles(3 * timeout);
     tb_dpc.u_lib.rd_check(DA_STATUS, data_t'(DPC_ON), "no stale with timeout 0");
+
+    // The interval saturates after 65,535 cycles without a strobe
+    tb_dpc.u_lib.wait_cycles(70000);
+    tb_dpc.u_drv.tlm_once(16'h1800, 16'h0800);
+    tb_dpc.u_lib.wait_cycles(60);
+    tb_dpc.u_lib.rd_check(DA_INTERVAL, 32'hFFFF, "INTERVAL saturated");
+    tb_dpc.u_lib.rd_check(DA_STATUS, data_t'(DPC_ON), "no stale with timeout 0 at saturation");
     tb_dpc.u_lib.results_stop();
     figure("tlm_stale", "timeout_and_safe_demand", $sformatf("%0d %0d", timeout, safe));
   endtask
-
-  function automatic addr_t a_ceil(input int class_index);
-    return DA_CEIL_BASE + addr_t'(4 * class_index);
-  endfunction
 
   // ===========================================================================
   // Current limiter
@@ -213,6 +223,7 @@ module mrm_dpc_tests_cap
     int demand;
     int updates;
     bit reached;
+    bit any_demand;
     data_t data;
 
     limit = random_range(2000, 6000);
@@ -223,13 +234,16 @@ module mrm_dpc_tests_cap
     tb_dpc.u_lib.wr(DA_ICC_HYST, data_t'(hyst));
     tb_dpc.u_lib.wr(DA_ICC_STEP, data_t'(step));
     tb_dpc.u_lib.wr(DA_CTRL, 32'h11);
-    demand  = 0;
-    updates = 0;
+    demand     = 0;
+    updates    = 0;
+    any_demand = 0;
 
     // One strobe at a time, each judged against the limiter rule
     repeat (60) begin
       int curr;
-      case (random_below(4))
+      case (random_below(
+          4
+      ))
         0: curr = limit + random_range(1, 500);
         1: curr = limit - hyst + random_range(0, hyst);
         2: curr = limit - hyst - random_range(1, 500);
@@ -241,14 +255,15 @@ module mrm_dpc_tests_cap
       wait_updates(updates, 300, reached);
       if (curr > limit) demand = (demand + step > 4096) ? 4096 : demand + step;
       else if (curr < limit - hyst) demand = (demand - step < 0) ? 0 : demand - step;
-      tb_dpc.u_lib.rd_check(DA_ICC_DEMAND, data_t'(demand), $sformatf("ICC_DEMAND after %0d",
-                                                                       curr));
+      if (demand > 0) any_demand = 1;
+      tb_dpc.u_lib.rd_check(DA_ICC_DEMAND, data_t'(demand), $sformatf("ICC_DEMAND after %0d", curr
+                            ));
       tb_dpc.u_lib.rd_check(DA_CAP_DEMAND, data_t'(demand), "CAP_DEMAND from the limiter");
       tb_dpc.u_lib.wait_cycles(4);
       check_split(demand, "current limit");
     end
     tb_dpc.u_lib.rd(DA_CAUSE, data);
-    check(data[CAUSE_ICC] == (demand > 0 || data[CAUSE_ICC]), "ICC cause");
+    check(data[CAUSE_ICC] == any_demand, "ICC cause after a demand above 0");
 
     // Disable resets the demand to 0 at the next update
     tb_dpc.u_lib.wr(DA_CTRL, 32'h1);
@@ -269,6 +284,120 @@ module mrm_dpc_tests_cap
     wait_updates(updates, 300, reached);
     tb_dpc.u_lib.rd_check(DA_ICC_DEMAND, data_t'(step), "no fall with HYST above the limit");
     figure("icc", "limit_hyst_step", $sformatf("%0d %0d %0d", limit, hyst, step));
+  endtask
+
+  // ===========================================================================
+  // Averages and PI limiters, one strobe at a time
+  // ===========================================================================
+  // The bench keeps its own averages, integrators and demands by the rules of
+  // the specification and compares them after every update.
+  typedef struct {
+    longint avg;
+    longint integ;
+    int     demand;
+  } limiter_state_t;
+
+  function automatic void limiter_step(ref limiter_state_t st, input int power, input int k,
+                                       input int limit, input int kp, input int ki, input int dmax);
+    longint error;
+    longint q0;
+    longint q1;
+    longint prop;
+    longint pre;
+    longint demand;
+    st.avg = st.avg + ((longint'(power) <<< AVG_F) - st.avg >>> k);
+    error  = (st.avg >>> AVG_F) - limit;
+    if (error < -(1 <<< 17)) error = -(1 <<< 17);
+    if (error > (1 <<< 17) - 1) error = (1 <<< 17) - 1;
+    q0   = (st.integ < (longint'(dmax) <<< PI_F)) ? st.integ : (longint'(dmax) <<< PI_F);
+    prop = (longint'(kp) * error) >>> KP_SHIFT;
+    pre  = (q0 >>> PI_F) + prop;
+    if ((pre >= dmax && error > 0) || (pre <= 0 && error < 0)) begin
+      q1 = q0;
+    end else begin
+      q1 = q0 + longint'(ki) * error;
+      if (q1 < 0) q1 = 0;
+      if (q1 > (longint'(dmax) <<< PI_F)) q1 = longint'(dmax) <<< PI_F;
+    end
+    demand = (q1 >>> PI_F) + prop;
+    if (demand < 0) demand = 0;
+    if (demand > dmax) demand = dmax;
+    st.integ  = q1;
+    st.demand = int'(demand);
+  endfunction
+
+  task automatic limiter();
+    limiter_state_t short_state;
+    limiter_state_t long_state;
+    int k_short;
+    int k_long;
+    int limit1;
+    int limit2;
+    int kp1;
+    int ki1;
+    int kp2;
+    int ki2;
+    int updates;
+    int unsaturated;
+    bit reached;
+
+    k_short = random_range(0, 6);
+    k_long  = random_range(0, 10);
+    limit1  = random_range(8000, 20000);
+    limit2  = (random_below(2) == 0) ? random_range(8000, 20000) : random_range(140000, 400000);
+    kp1     = random_below(1 << random_range(4, 16));
+    ki1     = random_below(1 << random_range(4, 16));
+    kp2     = random_below(1 << random_range(4, 16));
+    ki2     = random_below(1 << random_range(4, 16));
+    tb_dpc.u_lib.wr(DA_AVG_K, data_t'((k_long << AVG_K_LONG_LO) | k_short));
+    tb_dpc.u_lib.wr(DA_PL1_LIMIT, data_t'(limit1));
+    tb_dpc.u_lib.wr(DA_PL1_KP, data_t'(kp1));
+    tb_dpc.u_lib.wr(DA_PL1_KI, data_t'(ki1));
+    tb_dpc.u_lib.wr(DA_PL2_LIMIT, data_t'(limit2));
+    tb_dpc.u_lib.wr(DA_PL2_KP, data_t'(kp2));
+    tb_dpc.u_lib.wr(DA_PL2_KI, data_t'(ki2));
+    tb_dpc.u_lib.wr(DA_CTRL, 32'hD);
+    short_state = '{0, 0, 0};
+    long_state  = '{0, 0, 0};
+    updates     = 0;
+    unsaturated = 0;
+
+    repeat (80) begin
+      int volt;
+      int curr;
+      int power;
+      // One strobe in eight at full scale drives the error past its upper clamp
+      if (random_below(8) == 0) begin
+        volt = 16'hFFFF;
+        curr = random_range(16'hC000, 16'hFFFF);
+      end else begin
+        volt = random_range(16'h1400, 16'h1C00);
+        curr = random_range(0, 16'h4000);
+      end
+      power = power_of(volt, curr);
+      tb_dpc.u_drv.tlm_once(volt, curr);
+      updates++;
+      wait_updates(updates, 300, reached);
+      limiter_step(short_state, power, k_short, limit2, kp2, ki2, DEMAND_MAX);
+      limiter_step(long_state, power, k_long, limit1, kp1, ki1, DEMAND_MAX);
+      if (short_state.demand > 0 && short_state.demand < DEMAND_MAX) unsaturated++;
+      if (long_state.demand > 0 && long_state.demand < DEMAND_MAX) unsaturated++;
+      tb_dpc.u_lib.rd_check(DA_POWER, data_t'(power), "POWER");
+      tb_dpc.u_lib.rd_check(DA_AVG_SHORT, data_t'(short_state.avg >>> AVG_F), "AVG_SHORT");
+      tb_dpc.u_lib.rd_check(DA_AVG_LONG, data_t'(long_state.avg >>> AVG_F), "AVG_LONG");
+      tb_dpc.u_lib.rd_check(DA_PL2_DEMAND, data_t'(short_state.demand), "PL2_DEMAND");
+      tb_dpc.u_lib.rd_check(DA_PL1_DEMAND, data_t'(long_state.demand), "PL1_DEMAND");
+      tb_dpc.u_lib.rd_check(DA_CAP_DEMAND,
+                            data_t'((short_state.demand > long_state.demand) ?
+                                                   short_state.demand : long_state.demand),
+                            "CAP_DEMAND");
+    end
+    figure("limiter", "k_short_k_long", $sformatf("%0d %0d", k_short, k_long));
+    figure("limiter", "pl1_limit_kp_ki", $sformatf("%0d %0d %0d", limit1, kp1, ki1));
+    figure("limiter", "pl2_limit_kp_ki", $sformatf("%0d %0d %0d", limit2, kp2, ki2));
+    figure("limiter", "updates", $sformatf("%0d", updates));
+    figure("limiter", "demands_between_0_and_dmax", $sformatf("%0d of %0d", unsaturated, 2 * updates
+           ));
   endtask
 
   // ===========================================================================
@@ -322,7 +451,7 @@ module mrm_dpc_tests_cap
   task automatic mean_average(input addr_t addr, input int updates, output real mean,
                               output real peak);
     data_t data;
-    real sum;
+    real   sum;
     sum  = 0.0;
     peak = 0.0;
     for (int k = 0; k < updates; k++) begin
@@ -371,16 +500,16 @@ module mrm_dpc_tests_cap
 
   // Burst 50% over PL2 from a light load, judged after three short time
   // constants
-  task automatic pl2();
+  task automatic pl2_run(input string test, input string label, output real over_percent);
     real light;
     real offered;
     real mean;
     real peak;
-    real over_percent;
+    real highest;
     int limit;
     longint tc_cycles;
+    data_t data;
 
-    tb_dpc.u_lib.release_setup(0, 256, 1);
     plant_start(1.0);
     tb_dpc.u_lib.wr(DA_CTRL, 32'h1);
     mean_power(16, offered);
@@ -389,22 +518,36 @@ module mrm_dpc_tests_cap
     mean_power(16, light);
     limiter_setup(21'h1F_FFFF, limit);
     tb_dpc.u_lib.wr(DA_CTRL, 32'h9);
-    tb_dpc.u_lib.results_start();
     tb_dpc.u_lib.wait_cycles(40 * TLM_PERIOD);
 
+    // The burst, with the highest short average of its first three time
+    // constants kept as a figure
     set_workload(1.0);
     tc_cycles = longint'(TLM_PERIOD) << REC_K_SHORT;
-    tb_dpc.u_lib.wait_cycles(3 * tc_cycles);
+    highest   = 0.0;
+    for (longint k = 0; k < 3 * tc_cycles / TLM_PERIOD; k++) begin
+      tb_dpc.u_lib.wait_cycles(TLM_PERIOD);
+      tb_dpc.u_lib.rd(DA_AVG_SHORT, data);
+      if (real'(data) > highest) highest = real'(data);
+    end
     mean_average(DA_AVG_SHORT, 200, mean, peak);
     over_percent = 100.0 * (peak - real'(limit)) / real'(limit);
+    figure(test, {label, "light_w"}, $sformatf("%.2f", light * POWER_LSB_W));
+    figure(test, {label, "offered_w"}, $sformatf("%.2f", offered * POWER_LSB_W));
+    figure(test, {label, "pl2_w"}, $sformatf("%.2f", real'(limit) * POWER_LSB_W));
+    figure(test, {label, "avg_short_highest_in_3_tc_w"}, $sformatf("%.2f", highest * POWER_LSB_W));
+    figure(test, {label, "avg_short_mean_w"}, $sformatf("%.2f", mean * POWER_LSB_W));
+    figure(test, {label, "avg_short_peak_over_percent"}, $sformatf("%.3f", over_percent));
+    check(over_percent <= 2.0, $sformatf("%s short average %.3f%% over PL2", label, over_percent));
+  endtask
+
+  task automatic pl2();
+    real over_percent;
+    tb_dpc.u_lib.release_setup(0, 256, 1);
+    tb_dpc.u_lib.results_start();
+    pl2_run("pl2", "", over_percent);
     tb_dpc.u_lib.results_stop();
-    figure("pl2", "light_w", $sformatf("%.2f", light * POWER_LSB_W));
-    figure("pl2", "offered_w", $sformatf("%.2f", offered * POWER_LSB_W));
-    figure("pl2", "pl2_w", $sformatf("%.2f", real'(limit) * POWER_LSB_W));
-    figure("pl2", "avg_short_mean_w", $sformatf("%.2f", mean * POWER_LSB_W));
-    figure("pl2", "avg_short_peak_over_percent", $sformatf("%.3f", over_percent));
     figure("pl2", "updates_read", $sformatf("%0d", tb_dpc.u_lib.results_read));
-    check(over_percent <= 2.0, $sformatf("short average %.3f%% over PL2", over_percent));
   endtask
 
   // ===========================================================================
@@ -441,8 +584,8 @@ module mrm_dpc_tests_cap
   // The demand change across the write is judged against its spread between
   // updates at the old and at the new exponent, because a shorter average
   // passes more telemetry noise to the demand on its own
-  task automatic exponent_write(input string label, input addr_t avg_addr,
-                                input addr_t demand_addr, input data_t avg_k);
+  task automatic exponent_write(input string label, input addr_t avg_addr, input addr_t demand_addr,
+                                input data_t avg_k);
     data_t before_avg;
     data_t after_avg;
     int normal_before;
@@ -462,17 +605,16 @@ module mrm_dpc_tests_cap
     jump_percent = 100.0 * (real'(after_avg) - real'(before_avg)) / real'(before_avg);
     figure("dp3", {label, "_avg_change_percent"}, $sformatf("%.3f", jump_percent));
     figure("dp3", {label, "_demand_change_at_write"}, $sformatf(
-           "%0d (between updates %0d before, %0d after)", crossing, normal_before,
-           normal_after));
+           "%0d (between updates %0d before, %0d after)", crossing, normal_before, normal_after));
     check(jump_percent < 3.0 && jump_percent > -3.0, $sformatf(
           "%s: average moved %.3f%% across the write", label, jump_percent));
-    check(crossing <= bound, $sformatf("%s: demand changed by %0d at the write, bound %0d",
-                                       label, crossing, bound));
+    check(crossing <= bound, $sformatf(
+          "%s: demand changed by %0d at the write, bound %0d", label, crossing, bound));
   endtask
 
   task automatic dp3();
     real offered;
-    int limit;
+    int  limit;
 
     tb_dpc.u_lib.release_setup(0, 256, 1);
     plant_start(1.0);
@@ -531,25 +673,30 @@ module mrm_dpc_tests_cap
     tb_dpc.u_lib.wait_cycles(4);
     after_total = total_level();
     tb_dpc.u_lib.rd(DA_CAP_DEMAND, demand);
-    figure("dp4", {label, "_demand_change_at_write"}, $sformatf("%0d (between updates %0d)",
-                                                                 crossing, normal));
-    check(after_total == int'(demand), $sformatf("%s: total level %0d, demand %0d", label,
-                                                 after_total, demand));
-    check(crossing <= 2 * normal + 8, $sformatf("%s: demand changed by %0d at the write",
-                                                label, crossing));
+    figure("dp4", {label, "_demand_change_at_write"}, $sformatf(
+           "%0d (between updates %0d)", crossing, normal));
+    check(after_total == int'(demand), $sformatf(
+          "%s: total level %0d, demand %0d", label, after_total, demand));
+    check(crossing <= 2 * normal + 8, $sformatf(
+          "%s: demand changed by %0d at the write", label, crossing));
   endtask
 
   task automatic map_target(input string label, input data_t class_map);
     real error_percent;
+    real over_percent;
     tb_dpc.u_lib.reset_dut(8);
     tb_dpc.u_lib.release_setup(0, 256, 1);
     tb_dpc.u_lib.wr(DA_CLASS_MAP, class_map);
-    pl1_run("dp4", label, error_percent);
+    pl1_run("dp4", {label, "pl1_"}, error_percent);
+    tb_dpc.u_lib.reset_dut(8);
+    tb_dpc.u_lib.release_setup(0, 256, 1);
+    tb_dpc.u_lib.wr(DA_CLASS_MAP, class_map);
+    pl2_run("dp4", {label, "pl2_"}, over_percent);
   endtask
 
   task automatic dp4();
     real offered;
-    int limit;
+    int  limit;
 
     tb_dpc.u_lib.release_setup(0, 256, 1);
     plant_start(1.0);
@@ -564,10 +711,10 @@ module mrm_dpc_tests_cap
     // Writes while capped
     map_write("eight_to_class1", DA_CLASS_MAP, 32'h5555_0000);
     map_write("one_in_class0", DA_CLASS_MAP, 32'h5555_5554);
-    map_write("ceil1_half", a_ceil(1), 128);
+    map_write("ceil1_half", tb_dpc.u_lib.a_ceil(1), 128);
     map_write("empty_class1", DA_CLASS_MAP, 32'hAAAA_AA00);
-    map_write("ceil0_zero", a_ceil(0), 0);
-    map_write("ceil0_back", a_ceil(0), 256);
+    map_write("ceil0_zero", tb_dpc.u_lib.a_ceil(0), 0);
+    map_write("ceil0_back", tb_dpc.u_lib.a_ceil(0), 256);
     map_write("back_to_class0", DA_CLASS_MAP, 32'h0);
     tb_dpc.u_lib.results_stop();
 
@@ -585,7 +732,7 @@ module mrm_dpc_tests_cap
   // each, so the low word carries every second update. The bench keeps its own
   // sum, and every snapshot read must equal the sum at some commit.
   // Shared by the two branches of the fork below, so kept in the module
-  longint unsigned energy_sums[$];
+  longint unsigned energy_sums  [$];
   longint unsigned energy_total;
   longint          last_strobe;
 
@@ -641,7 +788,7 @@ module mrm_dpc_tests_cap
     disable strobes;
     tb_dpc.u_drv.tlm_periodic(0, 0, 0);
     foreach (energy_sums[k])
-    if (k > 0 && (energy_sums[k] >> 32) != (energy_sums[k-1] >> 32)) carries++;
+      if (k > 0 && (energy_sums[k] >> 32) != (energy_sums[k-1] >> 32)) carries++;
     figure("dp5", "energy_reads", $sformatf("%0d", reads));
     figure("dp5", "low_word_carries", $sformatf("%0d", carries));
     figure("dp5", "energy_final", $sformatf("0x%016h", energy_total));
@@ -651,10 +798,10 @@ module mrm_dpc_tests_cap
     tb_dpc.u_lib.wr(tb_dpc.u_lib.a_cluster(9), tb_dpc.u_lib.cluster_word(0, 256));
     tb_dpc.u_lib.wr(DA_CTRL, 32'h1);
     tb_dpc.u_lib.rd64(tb_dpc.u_lib.a_blocked_lo(9), base);
-    tb_dpc.u_lib.wait_cycles(5000);
+    tb_dpc.u_lib.wait_cycles(70000);
     tb_dpc.u_lib.rd64(tb_dpc.u_lib.a_blocked_lo(9), value);
-    check(value - base >= 5000 && value - base <= 5100, $sformatf(
-          "blocked count of cluster 9 grew by %0d in about 5,000 cycles", value - base));
+    check(value - base >= 70000 && value - base <= 70100, $sformatf(
+          "blocked count of cluster 9 grew by %0d in about 70,000 cycles", value - base));
   endtask
 
 endmodule
