@@ -206,8 +206,8 @@ PC4    The class mapping in per-cluster levels had a dead zone      high      Th
 PC5    A 32-bit blocked-cycle counter saturates after 11.9 s of     medium    A 64-bit modular counter read through a high-word snapshot   ``dpc_dp5``,
        full block, so a monitor reading once a second sees zero               at the low-word read                                         ``dpc_snapshot``
        throttling on a cluster still stopped
-PC6    The plan promised the first blocked cycle within 512 / L     low       The specification states 768 / L, the bound over every       ``dpc_droop_latency``,
-       cycles of a level change. A run of L codes in bit-reversed             level and cluster offset (at most 2.8 x 256 / L), and the    ``dpc_model_ref``
+PC6    The plan promised the first blocked cycle within 512 / L     low       The specification states 768 / L, the bound over every       ``dpc_unit_throttle``,
+       cycles of a level change. A run of L codes in bit-reversed             level and cluster offset (at most 2.8 x 256 / L), and the    ``dpc_droop_latency``
        order can straddle aligned blocks, so cluster 1 at L = 37              level-256 latency of three edges is unchanged
        to 45 waits up to 14 cycles where 512 / L is 11.4 to 13.8
 =====  ===========================================================  ========  ===========================================================  ==================================

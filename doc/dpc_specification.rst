@@ -154,7 +154,11 @@ throttle outputs. A sample at or below a threshold present at the port before
 edge k is taken at edge k, its cluster severity is registered at edge k + 1,
 and ``o_level`` and ``o_issue_en`` change at edge k + 2. At level 256 the
 issue enable is low from that edge, and at a lower level L the first blocked
-cycle follows within 512 / L cycles.
+cycle follows within 768 / L cycles. The bound is three times the mean
+spacing of blocked cycles, not twice, because the L blocked codes form one run
+in bit-reversed order, and a run can straddle the aligned blocks whose codes
+are evenly spaced in time (2.8 x 256 / L at worst, over every level and
+cluster offset).
 
 4.5 Sensor statistics
 ---------------------

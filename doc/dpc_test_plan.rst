@@ -200,7 +200,7 @@ Figure                                           Target              Test
 ===============================================  ==================  =====================
 Sample at or below a threshold to ``o_level``    3 edges at most     ``dpc_droop_latency``
 and to the first blocked cycle at level 256
-First blocked cycle at a lower level L           512 / L cycles      ``dpc_droop_latency``
+First blocked cycle at a lower level L           768 / L cycles      ``dpc_droop_latency``, ``dpc_unit_throttle``
 Long average, offered load 30% over PL1, after   within 1% of PL1    ``dpc_pl1``, ``dpc_dp4``
 5 long time constants
 Short average, burst 50% over PL2, after 3       at most 2% over     ``dpc_pl2``, ``dpc_dp4``

@@ -126,7 +126,7 @@ module mrm_dpc_tests_droop
           int cycles;
           cycles = int'(block_edge - level_edge);
           if (cycles > worst_partial_cycles[sev-1]) worst_partial_cycles[sev-1] = cycles;
-          check(cycles <= 512 / levels[sev-1], $sformatf(
+          check(cycles <= 768 / levels[sev-1], $sformatf(
                 "sensor %0d level %0d: first blocked cycle %0d cycles after the level",
                 sensor,
                 levels[sev-1],

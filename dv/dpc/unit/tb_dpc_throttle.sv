@@ -29,6 +29,7 @@ module tb_dpc_throttle;
     E_WINDOW,
     E_SPREAD,
     E_FALL,
+    E_FIRST_BLOCK,
     E_N
   } check_e;
 
@@ -46,6 +47,7 @@ module tb_dpc_throttle;
     C_WINDOW,
     C_SPREAD,
     C_RESET,
+    C_FIRST_BLOCK,
     C_N
   } cover_e;
 
@@ -57,7 +59,8 @@ module tb_dpc_throttle;
       "blocked count",
       "enables in 256 cycles",
       "enabled clusters in a cycle",
-      "release step"
+      "release step",
+      "first blocked cycle"
   };
 
   string cover_name[C_N] = '{
@@ -73,7 +76,8 @@ module tb_dpc_throttle;
       "blocked low-word carries",
       "256-cycle windows counted",
       "equal-level cycles counted",
-      "resets in traffic"
+      "resets in traffic",
+      "first-block trials"
   };
 
   int err_count[E_N];
@@ -507,6 +511,64 @@ module tb_dpc_throttle;
     $display("scenario drain: 940 cycles, second droop at drain cycle %0d", late_droop);
   endtask
 
+  // Every level from 1 to 255 applied at once to every cluster, at a random
+  // counter phase: the first blocked cycle must follow within 768 / L cycles
+  task automatic run_first_block();
+    int worst_ratio_x1000;
+    cfg.en               = 1'b1;
+    cfg.hold             = '0;
+    cfg.release_interval = 16'd1;
+    cfg.release_step     = level_t'(LEVEL_MAX);
+    cluster_sev          = '0;
+    cap_level            = '0;
+    alert                = 1'b0;
+    worst_ratio_x1000    = 0;
+    settle_and_check();
+    cycle();
+    for (int lvl = 1; lvl < LEVEL_MAX; lvl++) begin
+      int wait_cycles[NC];
+      bit done[NC];
+      repeat (2 + $urandom_range(255)) begin
+        for (int c = 0; c < NC; c++) cfg.floor_level[c] = '0;
+        settle_and_check();
+        cycle();
+      end
+      for (int c = 0; c < NC; c++) begin
+        cfg.floor_level[c] = level_t'(lvl);
+        wait_cycles[c]     = 0;
+        done[c]            = 1'b0;
+      end
+      settle_and_check();
+      cycle();
+      for (int k = 0; k < 800; k++) begin
+        for (int c = 0; c < NC; c++) begin
+          if (!done[c]) begin
+            wait_cycles[c]++;
+            if (!issue_en[c]) begin
+              done[c] = 1'b1;
+              cover_count[C_FIRST_BLOCK]++;
+              if (wait_cycles[c] * lvl * 1000 / 256 > worst_ratio_x1000)
+                worst_ratio_x1000 = wait_cycles[c] * lvl * 1000 / 256;
+              if (wait_cycles[c] > 768 / lvl)
+                fail(E_FIRST_BLOCK, c, $sformatf(
+                     "level %0d first blocked after %0d cycles, bound %0d", lvl, wait_cycles[c],
+                     768 / lvl));
+            end
+          end
+        end
+        settle_and_check();
+        cycle();
+      end
+      for (int c = 0; c < NC; c++)
+        if (!done[c]) fail(E_FIRST_BLOCK, c, $sformatf("level %0d never blocked", lvl));
+    end
+    for (int c = 0; c < NC; c++) cfg.floor_level[c] = '0;
+    settle_and_check();
+    cycle();
+    $display("scenario first block: worst wait x L / 256 = %0d.%03d", worst_ratio_x1000 / 1000,
+             worst_ratio_x1000 % 1000);
+  endtask
+
   // Start every low word close to its carry, then block every cluster
   task automatic run_carry();
     cfg.en      = 1'b0;
@@ -588,6 +650,7 @@ module tb_dpc_throttle;
     run_random("resets", cycles / 2, 30, 20, 5, 10, 5, 5, 5);
     run_steady(24);
     run_drain();
+    run_first_block();
     run_carry();
 
     errors = 0;
