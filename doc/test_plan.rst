@@ -551,6 +551,64 @@ Test                            Stimulus                                        
                                 measured also where that release trips OV
 ==============================  ================================================  ==============================
 
+7.2.1 Release overshoot and OV threshold
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A release leaves the inductors carrying more current than the load. While
+each phase discharges with a mean voltage V_L across it, the total current
+falls at N x V_L / L, and the excess charge of a release of dI is
+dI^2 L / (2 N V_L), less dI x t / 2 for a load edge of duration t. With the
+plant (L = 100 nH per phase, C = 4 mF, ESR 0.1 mOhm, N = 8) and every phase held
+LOW at once, V_L is Vout, the total current falls at 60 A/us and a 200 A
+release at 1 A/ns leaves 313 uC, or 78 mV on C. The ESR adds about 1 mV at the
+peak.
+
+The controller cannot do that well. In CLOSED with skipping off every phase
+still fires a MIN_ON pulse (11 counts) in every period, which lowers the mean
+V_L to Vout - Vin x MIN_ON / P, 0.59 V at 400 kHz and 0.35 V at 1 MHz with
+Vin = 13.2 V. The first sample after the edge also reaches the on-counts only
+after up to 0.2 us (sample interval, duty latency and on-count lead), and a
+period that starts in that time keeps the on-count of the full load. The
+plant gives the peaks below, above Vref, for a run at a fixed on-count that
+sits at 240 A and then drops to MIN_ON at once (floor) or after 0.2 us.
+
+=========  ==========  =========  =========  ===========  ================
+Frequency  Load line   Release    All LOW    MIN_ON       MIN_ON after
+                                             floor        0.2 us
+=========  ==========  =========  =========  ===========  ================
+400 kHz    off         to 120 A   26 mV      34 mV        43 mV
+400 kHz    off         to 40 A    71 mV      90 mV        103 mV
+400 kHz    on          to 40 A    29 mV      50 mV        63 mV
+1 MHz      off         to 120 A   27 mV      56 mV        62 mV
+1 MHz      off         to 40 A    72 mV      138 mV       147 mV
+1 MHz      on          to 40 A    30 mV      107 mV       115 mV
+=========  ==========  =========  =========  ===========  ================
+
+The plant figures lie below the 78 mV of the linear estimate because V_L rises
+with Vout and with the DCR drop. With the load line on, the output starts
+48 mV below Vref at 240 A. Every 240 to 120 A release stays at least 38 mV
+below the reset OV threshold (OV_TH 200, 100 mV, OV_COUNT 4). At 1 MHz the
+240 to 40 A release passes that threshold even at the MIN_ON floor. At 400 kHz
+with the load line off it stays below only when no period starts between the
+edge and the first on-count that the loop can cut. The 400 kHz lines reach
+0.851 to 0.857 V there, within 4 mV of the plant figure, so an OV trip at the
+reset threshold is a defect of the test and not of the controller.
+
+The test therefore writes OV_TH 20 mV above the last column for the 240 to
+40 A release and writes the reset value back before the step, so that the
+240 to 120 A release and the step are still held to 100 mV. The 20 mV cover
+the position of the edge against the carriers and the seed. The values are
+listed below.
+
+=========  ==========  ==============
+Frequency  Load line   OV_TH
+=========  ==========  ==============
+400 kHz    off         250 (125 mV)
+400 kHz    on          200 (reset)
+1 MHz      off         340 (170 mV)
+1 MHz      on          270 (135 mV)
+=========  ==========  ==============
+
 7.3 Overcurrent strobe count
 ----------------------------
 

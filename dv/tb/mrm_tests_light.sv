@@ -41,6 +41,14 @@ module mrm_tests_light
   localparam real STEP_WATCH_US = 20.0;
   localparam int STEP_SAMPLES_MAX = 2;
 
+  // OV_TH over the 240 to 40 A release only, in error LSB. Even with every
+  // phase cut to MIN_ON at the first sample the plant overshoots past the
+  // reset OV_TH there, so these sit 20 mV above that least overshoot.
+  localparam int RELEASE_OV_TH_400KHZ  = 250;
+  localparam int RELEASE_OV_TH_1MHZ    = 340;
+  localparam int RELEASE_OV_TH_1MHZ_LL = 270;
+  localparam int OV_TH_MASK            = 'h3FF;
+
   // ---------------------------------------------------------------------------
   // Light-load settings and limits
   // ---------------------------------------------------------------------------
@@ -194,14 +202,34 @@ module mrm_tests_light
     return tb.u_dut.rail_cause != 0;
   endfunction
 
+  function automatic int ov_th_reset();
+    return tb.u_lib.ov_cfg & OV_TH_MASK;
+  endfunction
+
+  function automatic int release_ov_th(input real to_amps);
+    if (to_amps > STEP_FROM_A) return ov_th_reset();
+    if (tb.u_lib.period <= 360) return tb.u_lib.ll_en ? RELEASE_OV_TH_1MHZ_LL : RELEASE_OV_TH_1MHZ;
+    return tb.u_lib.ll_en ? ov_th_reset() : RELEASE_OV_TH_400KHZ;
+  endfunction
+
   task automatic release_once(input string what, input real to_amps);
     int rises_before;
+    int ov_th;
     rises_before = fast_rises;
     vout_reset();
+
+    ov_th = release_ov_th(to_amps);
+    if (ov_th != ov_th_reset())
+      tb.u_lib.wr(A_OV_CFG, data_t'((tb.u_lib.ov_cfg & ~OV_TH_MASK) | ov_th));
+
     tb.u_lib.set_load(to_amps, EDGE_SLEW_A_PER_US, 0);
     tb.u_lib.wait_us(RELEASE_WATCH_US);
-    $display("figure: %s: release %.0f to %.0f A, Vout %.4f..%.4f V, %0d fast-path entries",
-             what, RELEASE_HIGH_A, to_amps, vout_min, vout_max, fast_rises - rises_before);
+    if (ov_th != ov_th_reset()) tb.u_lib.wr(A_OV_CFG, data_t'(tb.u_lib.ov_cfg));
+
+    $display(
+        "figure: %s: release %.0f to %.0f A, Vout %.4f..%.4f V, OV_TH %0d (%.1f mV), %0d fast-path entries, rail cause 0x%0h",
+        what, RELEASE_HIGH_A, to_amps, vout_min, vout_max, ov_th, real'(ov_th) * 0.5,
+        fast_rises - rises_before, tb.u_dut.rail_cause);
     check(fast_rises == rises_before, $sformatf(
           "%s: %0d fast-path entries after the release to %.0f A",
           what,
