@@ -126,6 +126,154 @@ module mrm_tests_light
   endtask
 
   // ---------------------------------------------------------------------------
+  // Fast-path entry trace
+  // ---------------------------------------------------------------------------
+  // Each entry is printed with the updates around it. The setpoint is taken
+  // from the model's droop, and the load line from the plant's load current,
+  // so that an entry made by a droop ahead of the output can be told from a
+  // real undershoot.
+  localparam int TRACE_BEFORE = 4;
+  localparam int TRACE_AFTER = 2;
+  localparam int TRACE_FULL_ENTRIES = 2;
+  localparam int TRACE_ENTRY_LINES = 8;
+  localparam int TRACE_STRIDE = 10;
+  localparam int TRACE_SPAN = 400;
+  localparam real E_LSB_MV = 1.0 / 128.0;
+
+  typedef struct {
+    real time_us;
+    int  e;
+    int  droop;
+    int  slope;
+    int  armed;
+    int  settle;
+    int  fast;
+    int  u;
+    int  integ;
+    int  duty;
+    int  low;
+    real vout;
+    real il_total;
+    real iload;
+  } update_t;
+
+  bit      trace_on = 0;
+  string   trace_what;
+  update_t trace_ring[$];
+  longint  trace_updates = 0;
+  int      trace_fast_r = 0;
+  int      trace_entries;
+  int      trace_count;
+  int      trace_after;
+  int      trace_lines;
+  int      trace_e_min;
+  int      trace_e_max;
+  real     trace_gap_min;
+  real     trace_gap_max;
+  real     trace_line_min;
+  real     trace_line_max;
+
+  function automatic real update_setpoint(input update_t u);
+    return VREF_V - real'(u.droop) * E_LSB_MV * 1.0e-3;
+  endfunction
+
+  function automatic real update_load_line(input update_t u);
+    return tb.u_lib.setpoint(u.iload);
+  endfunction
+
+  function automatic void trace_print(input update_t u, input string tag);
+    $display(
+        "trace: %s: %s %9.2f us e %5d (%6.2f mV) droop %6.2f mV setpoint %.4f V Vout %.4f V, Vout-setpoint %+6.2f mV, Vout-load line %+6.2f mV, IL %6.1f A, Iload %6.1f A, slope %5d armed %0d settle %3d fast %0d, u %0d I %0d D %0d low %0d",
+        trace_what, tag, u.time_us, u.e, real'(u.e) * E_LSB_MV, real'(u.droop) * E_LSB_MV,
+        update_setpoint(u), u.vout, (u.vout - update_setpoint(u)) * 1.0e3,
+        (u.vout - update_load_line(u)) * 1.0e3, u.il_total, u.iload, u.slope, u.armed, u.settle,
+        u.fast, u.u, u.integ, u.duty, u.low);
+  endfunction
+
+  task automatic trace_start(input string what);
+    trace_what     = what;
+    trace_entries  = 0;
+    trace_count    = 0;
+    trace_after    = 0;
+    trace_lines    = 0;
+    trace_e_min    = 1 << 30;
+    trace_e_max    = -(1 << 30);
+    trace_gap_min  = 1.0e9;
+    trace_gap_max  = -1.0e9;
+    trace_line_min = 1.0e9;
+    trace_line_max = -1.0e9;
+    trace_updates  = mrm_ref_comp_get("updates");
+    trace_fast_r   = int'(mrm_ref_comp_get("fast"));
+    trace_ring.delete();
+    trace_on       = 1;
+  endtask
+
+  task automatic trace_stop(output int entries);
+    trace_on = 0;
+    entries  = trace_entries;
+    if (trace_entries == 0) return;
+    $display(
+        "figure: %s: %0d fast-path entries, e %0d..%0d at entry, Vout-setpoint %+.2f..%+.2f mV, Vout-load line at the load current %+.2f..%+.2f mV",
+        trace_what, trace_entries, trace_e_min, trace_e_max, trace_gap_min, trace_gap_max,
+        trace_line_min, trace_line_max);
+  endtask
+
+  always @(posedge i_clk) begin
+    longint  updates;
+    update_t u;
+    real     gap;
+    real     line_gap;
+    updates = trace_on ? mrm_ref_comp_get("updates") : trace_updates;
+    if (updates != trace_updates) begin
+      trace_updates = updates;
+      u.time_us  = mrm_plant_get("time_us");
+      u.e        = int'(mrm_ref_comp_get("e"));
+      u.droop    = int'(mrm_ref_comp_get("droop"));
+      u.slope    = int'(mrm_ref_comp_get("slope"));
+      u.armed    = int'(mrm_ref_comp_get("armed"));
+      u.settle   = int'(mrm_ref_comp_get("settle"));
+      u.fast     = int'(mrm_ref_comp_get("fast"));
+      u.u        = int'(mrm_ref_comp_get("u"));
+      u.integ    = int'(mrm_ref_comp_get("i"));
+      u.duty     = int'(mrm_ref_comp_get("duty"));
+      u.low      = int'(mrm_ref_comp_get("low"));
+      u.vout     = mrm_plant_get("vout");
+      u.iload    = mrm_plant_get("iload");
+      u.il_total = 0.0;
+      for (int p = 0; p < NPH; p++) u.il_total += mrm_plant_get(tb.u_lib.il_name[p]);
+      trace_ring.push_back(u);
+      if (trace_ring.size() > TRACE_BEFORE + 1) void'(trace_ring.pop_front());
+
+      if (trace_on && u.fast != 0 && trace_fast_r == 0) begin
+        trace_entries++;
+        gap      = (u.vout - update_setpoint(u)) * 1.0e3;
+        line_gap = (u.vout - update_load_line(u)) * 1.0e3;
+        if (u.e < trace_e_min) trace_e_min = u.e;
+        if (u.e > trace_e_max) trace_e_max = u.e;
+        if (gap < trace_gap_min) trace_gap_min = gap;
+        if (gap > trace_gap_max) trace_gap_max = gap;
+        if (line_gap < trace_line_min) trace_line_min = line_gap;
+        if (line_gap > trace_line_max) trace_line_max = line_gap;
+        if (trace_entries <= TRACE_FULL_ENTRIES) begin
+          for (int k = 0; k < trace_ring.size() - 1; k++) trace_print(trace_ring[k], "before");
+          trace_print(u, $sformatf("entry %0d", trace_entries));
+          trace_after = TRACE_AFTER;
+        end else if (trace_lines < TRACE_ENTRY_LINES) begin
+          trace_print(u, $sformatf("entry %0d", trace_entries));
+          trace_lines++;
+        end
+      end else if (trace_on && trace_after > 0) begin
+        trace_print(u, "after");
+        trace_after--;
+      end else if (trace_on && trace_count % TRACE_STRIDE == 0 && trace_count <= TRACE_SPAN) begin
+        trace_print(u, "course");
+      end
+      trace_count++;
+      trace_fast_r = u.fast;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Shared steps
   // ---------------------------------------------------------------------------
   task automatic rail_start(output bit ok);
@@ -212,8 +360,26 @@ module mrm_tests_light
     return tb.u_lib.ll_en ? ov_th_reset() : RELEASE_OV_TH_400KHZ;
   endfunction
 
+  // Slow ramp to a load and a wait there, with the entries on the way
+  task automatic settle_at(input string what, input real amps, input int settle_count);
+    int entries;
+    trace_start($sformatf("%s, ramp and wait at %.0f A", what, amps));
+    tb.u_lib.set_load(amps, SLOW_SLEW_A_PER_US, 1);
+    tb.u_lib.wait_us(LOAD_SETTLE_US);
+    trace_stop(entries);
+    check(entries == 0 && mrm_ref_comp_get("settle") >= settle_count, $sformatf(
+          "%s: stimulus: %0d fast-path entries and settle count %0d after %.0f us at %.0f A",
+          what,
+          entries,
+          mrm_ref_comp_get("settle"),
+          LOAD_SETTLE_US,
+          amps
+          ));
+  endtask
+
   task automatic release_once(input string what, input real to_amps);
     int rises_before;
+    int entries;
     int ov_th;
     rises_before = fast_rises;
     vout_reset();
@@ -222,8 +388,10 @@ module mrm_tests_light
     if (ov_th != ov_th_reset())
       tb.u_lib.wr(A_OV_CFG, data_t'((tb.u_lib.ov_cfg & ~OV_TH_MASK) | ov_th));
 
+    trace_start($sformatf("%s, release to %.0f A", what, to_amps));
     tb.u_lib.set_load(to_amps, EDGE_SLEW_A_PER_US, 0);
     tb.u_lib.wait_us(RELEASE_WATCH_US);
+    trace_stop(entries);
     if (ov_th != ov_th_reset()) tb.u_lib.wr(A_OV_CFG, data_t'(tb.u_lib.ov_cfg));
 
     $display(
@@ -244,6 +412,7 @@ module mrm_tests_light
     int rises_before;
     int samples_before;
     int step_samples;
+    int step_entries;
     longint step_at;
     longint deadline;
     int slope;
@@ -273,19 +442,20 @@ module mrm_tests_light
     rail_start(ok);
     if (!ok) return;
 
-    tb.u_lib.set_load(RELEASE_HIGH_A, SLOW_SLEW_A_PER_US, 1);
-    tb.u_lib.wait_us(LOAD_SETTLE_US);
+    settle_at(what, RELEASE_HIGH_A, settle_count);
     release_once(what, 120.0);
+    if (rail_stopped()) begin
+      tb.u_lib.check_no_fault(what);
+      return;
+    end
 
     // +RELEASE_40=0 reaches 40 A at a slow slew instead, so that the step can
     // be measured where the fast release trips the rail
-    tb.u_lib.set_load(RELEASE_HIGH_A, SLOW_SLEW_A_PER_US, 1);
-    tb.u_lib.wait_us(LOAD_SETTLE_US);
+    settle_at(what, RELEASE_HIGH_A, settle_count);
     if (tb.u_loop.arg_int("RELEASE_40", 1) != 0) begin
       release_once(what, STEP_FROM_A);
     end else begin
-      tb.u_lib.set_load(STEP_FROM_A, SLOW_SLEW_A_PER_US, 1);
-      tb.u_lib.wait_us(LOAD_SETTLE_US);
+      settle_at(what, STEP_FROM_A, settle_count);
     end
 
     // A tripped rail leaves nothing to step
@@ -304,6 +474,7 @@ module mrm_tests_light
     rises_before   = fast_rises;
     samples_before = samples;
     vout_reset();
+    trace_start($sformatf("%s, step to %.0f A", what, STEP_TO_A));
     step_at = now();
     tb.u_lib.set_load(STEP_TO_A, EDGE_SLEW_A_PER_US, 0);
     deadline = step_at + cycles(STEP_WATCH_US);
@@ -313,6 +484,7 @@ module mrm_tests_light
     armed   = int'(mrm_ref_comp_get("armed"));
     e_value = int'(mrm_ref_comp_get("e"));
     tb.u_lib.wait_us(STEP_WATCH_US);
+    trace_stop(step_entries);
     $display(
         "figure: %s: step %.0f to %.0f A entered after %0d samples (slope %0d, armed %0d, e %0d), Vout min %.4f V, strobe to o_fast at most %0d cycles",
         what, STEP_FROM_A, STEP_TO_A, step_samples, slope, armed, e_value, vout_min,

@@ -900,6 +900,7 @@ module mrm_tests_startup
     int holdoff;
     real loads[3];
     int avg_shift;
+    int entries;
     string what;
 
     tb.u_lib.set_defaults();
@@ -950,8 +951,10 @@ module mrm_tests_startup
     loads[1] = EDGE_HIGH_A;
     loads[2] = EDGE_LOW_A;
     for (int k = 0; k < 3 && !rail_stopped(); k++) begin
+      tb.u_light.trace_start($sformatf("edge to %.0f A", loads[k]));
       if (k > 0) edge_step($sformatf("edge step %.0f to %.0f A", loads[k-1], loads[k]), loads[k]);
       if (!rail_stopped()) edge_steady($sformatf("edge at %.0f A", loads[k]), lim);
+      tb.u_light.trace_stop(entries);
     end
     tb.u_lib.check_no_fault("end of edge_settings");
     check_model("edge_settings");
