@@ -539,17 +539,36 @@ Test                            Stimulus                                        
                                 load raised at 1 A/us to 130 A, fourth phase      and 200 us of balancing
                                 added there
 ``top_fp_release_*``            Eight phases at 13.2 V, 400 kHz or 1 MHz, load    No fast-path entry in 300 us
-                                line on or off, both triggers on (FP_ENTRY 2560,  after either release. The step
-                                FP_EXIT 640, FP_SLOPE 192, FP_MAX_ON 2,           enters on the slope trigger
-                                FP_HOLDOFF 32, the smallest SETTLE_COUNT of the   within two samples, and
-                                frequency), four seeds. Releases 240 to 120 A     ``o_fast`` rises within 6
-                                and 240 to 40 A at 1 A/ns, then a 40 to 200 A     cycles of the sample
-                                step at 1 A/ns
+                                line on or off, both triggers on (FP_ENTRY 2560,  after either release, and none
+                                FP_EXIT 640, FP_SLOPE 192, FP_MAX_ON 2,           while the load ramps at 5 A/us
+                                FP_HOLDOFF 32, the smallest SETTLE_COUNT of the   and waits 200 us, after which
+                                frequency), four seeds. Releases 240 to 120 A     the slope trigger must be
+                                and 240 to 40 A at 1 A/ns, each from a settled    armed. The step enters on the
+                                240 A, then a 40 to 200 A step at 1 A/ns. OV_TH   slope trigger within two
+                                is raised over the 240 to 40 A release only       samples, and ``o_fast`` rises
+                                (section 7.2.1)                                   within 6 cycles of the sample
 ``top_fp_step_*``               As ``top_fp_release_*`` with the load line off,   As ``top_fp_release_*``
                                 one seed, the load brought to 40 A at 5 A/us
                                 instead of the fast release, so that the step is
-                                measured also where that release trips OV
+                                measured apart from that release
+``top_edge_c_*``                Eight phases at 13.2 V, 400 kHz or 1 MHz, both    At each steady load, Vout
+                                triggers on as in ``top_fp_release_*``, balance   ripple within 5 mV p-p, trims
+                                at BAL_KP 1024, BAL_KI 10240, BAL_LIM 32. Load    within BAL_LIM / sqrt(2) rms
+                                steady at 120 A, a step to 240 A, steady, a       and no fast-path entry. Vout
+                                release to 120 A, steady, both edges at 1 A/ns    within 3 mV for 50 us by
+                                                                                  300 us after each edge, no
+                                                                                  fault
+``top_edge_e_*``                As ``top_edge_c_*`` with the level trigger off    As ``top_edge_c_*``
+                                (FP_ENTRY 0xFFFF, FP_EXIT 0), BAL_KI 0 and
+                                BAL_LIM 64
 ==============================  ================================================  ==============================
+
+Every fast-path entry in a release or step window is printed with the four
+updates before it and two after it, giving e, the droop, the setpoint, Vout,
+the total phase current and the load current. The summary line of a window
+gives Vout against the setpoint of the loop and against the load line at the
+load current, so that an entry that the droop makes can be told from a real
+undershoot.
 
 7.2.1 Release overshoot and OV threshold
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
