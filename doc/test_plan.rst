@@ -539,17 +539,94 @@ Test                            Stimulus                                        
                                 load raised at 1 A/us to 130 A, fourth phase      and 200 us of balancing
                                 added there
 ``top_fp_release_*``            Eight phases at 13.2 V, 400 kHz or 1 MHz, load    No fast-path entry in 300 us
-                                line on or off, both triggers on (FP_ENTRY 2560,  after either release. The step
-                                FP_EXIT 640, FP_SLOPE 192, FP_MAX_ON 2,           enters on the slope trigger
-                                FP_HOLDOFF 32, the smallest SETTLE_COUNT of the   within two samples, and
-                                frequency), four seeds. Releases 240 to 120 A     ``o_fast`` rises within 6
-                                and 240 to 40 A at 1 A/ns, then a 40 to 200 A     cycles of the sample
-                                step at 1 A/ns
+                                line on or off, both triggers on (FP_ENTRY 2560,  after either release, and none
+                                FP_EXIT 640, FP_SLOPE 192, FP_MAX_ON 2,           while the load ramps at 5 A/us
+                                FP_HOLDOFF 32, the smallest SETTLE_COUNT of the   and waits 200 us, after which
+                                frequency), four seeds. Releases 240 to 120 A     the slope trigger must be
+                                and 240 to 40 A at 1 A/ns, each from a settled    armed. The step enters on the
+                                240 A, then a 40 to 200 A step at 1 A/ns. OV_TH   slope trigger within two
+                                is raised over the 240 to 40 A release only       samples, and ``o_fast`` rises
+                                (section 7.2.1)                                   within 6 cycles of the sample
 ``top_fp_step_*``               As ``top_fp_release_*`` with the load line off,   As ``top_fp_release_*``
                                 one seed, the load brought to 40 A at 5 A/us
                                 instead of the fast release, so that the step is
-                                measured also where that release trips OV
+                                measured apart from that release
+``top_edge_c_*``                Eight phases at 13.2 V, 400 kHz or 1 MHz, both    At each steady load, Vout
+                                triggers on as in ``top_fp_release_*``, balance   ripple within 5 mV p-p, trims
+                                at BAL_KP 1024, BAL_KI 10240, BAL_LIM 32. Load    within BAL_LIM / sqrt(2) rms
+                                steady at 120 A, a step to 240 A, steady, a       and no fast-path entry. Vout
+                                release to 120 A, steady, both edges at 1 A/ns    within 3 mV for 50 us by
+                                                                                  300 us after each edge, no
+                                                                                  fault
+``top_edge_e_*``                As ``top_edge_c_*`` with the level trigger off    As ``top_edge_c_*``
+                                (FP_ENTRY 0xFFFF, FP_EXIT 0), BAL_KI 0 and
+                                BAL_LIM 64
 ==============================  ================================================  ==============================
+
+Every fast-path entry in a release or step window is printed with the four
+updates before it and two after it, giving e, the droop, the setpoint, Vout,
+the total phase current and the load current. The summary line of a window
+gives Vout against the setpoint of the loop and against the load line at the
+load current, so that an entry that the droop makes can be told from a real
+undershoot.
+
+7.2.1 Release overshoot and OV threshold
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A release leaves the inductors carrying more current than the load. While
+each phase discharges with a mean voltage V_L across it, the total current
+falls at N x V_L / L, and the excess charge of a release of dI is
+dI^2 L / (2 N V_L), less dI x t / 2 for a load edge of duration t. With the
+plant (L = 100 nH per phase, C = 4 mF, ESR 0.1 mOhm, N = 8) and every phase held
+LOW at once, V_L is Vout, the total current falls at 60 A/us and a 200 A
+release at 1 A/ns leaves 313 uC, or 78 mV on C. The ESR adds about 1 mV at the
+peak.
+
+The controller cannot do that well. In CLOSED with skipping off every phase
+still fires a MIN_ON pulse (11 counts) in every period, which lowers the mean
+V_L to Vout - Vin x MIN_ON / P, 0.59 V at 400 kHz and 0.35 V at 1 MHz with
+Vin = 13.2 V. The first sample after the edge also reaches the on-counts only
+after up to 0.2 us (sample interval, duty latency and on-count lead), and a
+period that starts in that time keeps the on-count of the full load. The
+plant gives the peaks below, above Vref, for a run at a fixed on-count that
+sits at 240 A and then drops to MIN_ON at once (floor) or after 0.2 us.
+
+=========  ==========  =========  =========  ===========  ================
+Frequency  Load line   Release    All LOW    MIN_ON       MIN_ON after
+                                             floor        0.2 us
+=========  ==========  =========  =========  ===========  ================
+400 kHz    off         to 120 A   26 mV      34 mV        43 mV
+400 kHz    off         to 40 A    71 mV      90 mV        103 mV
+400 kHz    on          to 40 A    29 mV      50 mV        63 mV
+1 MHz      off         to 120 A   27 mV      56 mV        62 mV
+1 MHz      off         to 40 A    72 mV      138 mV       147 mV
+1 MHz      on          to 40 A    30 mV      107 mV       115 mV
+=========  ==========  =========  =========  ===========  ================
+
+The plant figures lie below the 78 mV of the linear estimate because V_L rises
+with Vout and with the DCR drop. With the load line on, the output starts
+48 mV below Vref at 240 A. Every 240 to 120 A release stays at least 38 mV
+below the reset OV threshold (OV_TH 200, 100 mV, OV_COUNT 4). At 1 MHz the
+240 to 40 A release passes that threshold even at the MIN_ON floor. At 400 kHz
+with the load line off it stays below only when no period starts between the
+edge and the first on-count that the loop can cut. The 400 kHz lines reach
+0.851 to 0.857 V there, within 4 mV of the plant figure, so an OV trip at the
+reset threshold is a defect of the test and not of the controller.
+
+The test therefore writes OV_TH 20 mV above the last column for the 240 to
+40 A release and writes the reset value back before the step, so that the
+240 to 120 A release and the step are still held to 100 mV. The 20 mV cover
+the position of the edge against the carriers and the seed. The values are
+listed below.
+
+=========  ==========  ==============
+Frequency  Load line   OV_TH
+=========  ==========  ==============
+400 kHz    off         250 (125 mV)
+400 kHz    on          200 (reset)
+1 MHz      off         340 (170 mV)
+1 MHz      on          270 (135 mV)
+=========  ==========  ==============
 
 7.3 Overcurrent strobe count
 ----------------------------
