@@ -894,35 +894,103 @@ proportional gain sets the crossover and the integral gain sets a zero.
 
 ``wz = BAL_KI / (256 x BAL_KP x T)`` rad/s
 
-The delay of the average, the update and the next period start limits the
-crossover. The ranges below keep a gain margin of at least 2.5 at P = 900 and
-Vin = 13.2 V, and a zero at most a third of the crossover.
+Per update, with the error in 1/64 A, the loop gain, the zero and the filter
+pole are
+
+``K = wc x T = BAL_KP x Vin x T / (2^20 x L)``
+
+``r = wz x T = BAL_KI / (256 x BAL_KP)``
+
+``m = P / (8 x 2^AVG_SHIFT)``, ``a = exp(-m)``
+
+The trims of update n are committed after its sample, and the phase in slot
+0 takes them at the next wrap, so the loop is modelled with one whole update
+of delay. The phase current ramps under the held trim and the average
+filters that ramp, which gives the open-loop transfer function per update
+
+``L(z) = K x (1 + r z / (z - 1)) x ((m - 1 + a) z + 1 - a - m a) / (m z (z - 1) (z - a))``
+
+With BAL_KI = 0 the closed loop is a cubic, and the Jury conditions bound K
+by Kmax, the positive root of
+
+``b0^2 K^2 + (b1 + (1 + a) b0) K - (1 - a) = 0``
+
+``b1 = (m - 1 + a) / m``, ``b0 = (1 - a - m a) / m``
+
+The gain margin is then Kmax / K. The zero lowers both margins, which are
+read from L(e^jwT). A tick-level model of the loop with the eight slot
+offsets, the IMON stagger and latency and the trim commit put the limit
+within 1 % of Kmax at P = 360 and 7 % above it at P = 900, where most slots
+take the trims in the period of the sample. The bound at the AVG_SHIFT that
+the rule at the end of this section gives is listed below.
+
+====  =========  =====  =====  ======================  ======================
+P     AVG_SHIFT  m      Kmax   BAL_KP limit at 12 V    BAL_KP limit at 13.2 V
+====  =========  =====  =====  ======================  ======================
+360   7          0.352  0.725  6337                    5761
+900   8          0.439  0.738  2579                    2345
+====  =========  =====  =====  ======================  ======================
+
+The earlier measurements (6144 stable and 8192 oscillating at P = 360, 2048
+stable and 3072 oscillating at P = 900) bracket the bound at AVG_SHIFT = 6
+and 12 V, which is 6748 and 3025. At P = 900, 13.2 V, AVG_SHIFT = 8,
+BAL_KI = 0 and BAL_LIM = 1024 the trims varied by 27 to 82 LSB rms at
+BAL_KP = 2304 and by 91 to 314 LSB rms at BAL_KP = 2688, against 15 to 19 at
+BAL_KP = 1024.
+
+The ranges below keep a gain margin of at least 2.5 at P = 900 and
+Vin = 13.2 V with BAL_KI at its maximum, and a zero at most a third of the
+crossover.
 
 ==========  =============================  ====================================================
 Setting     Range                          Reason
 ==========  =============================  ====================================================
-BAL_KP      256 to 1024, or 0 with         Limit about 6700 at P = 360 and 2900 at P = 900.
-            BAL_KI = 0 (off)               Measured 6144 stable and 8192 oscillating at
-                                           P = 360, 2048 stable and 3072 oscillating at
-                                           P = 900
-BAL_KI      0 to 0.0098 x BAL_KP^2         The zero stays below wc / 3 at P = 360, which is
-                                           the binding period (10240 at BAL_KP = 1024).
-                                           40960 and 65535 at BAL_KP = 1024 stayed stable but
-                                           with two to three times the trim variation. With
-                                           BAL_KP = 0 the loop is an integrator on the phase
-                                           lag and oscillates from about BAL_KI = 2048
+BAL_KP      256 to 832, or 0 with          Gain margin at P = 900 and 13.2 V with BAL_KI at
+            BAL_KI = 0 (off)               its maximum
+BAL_KI      0 to 0.0098 x BAL_KP^2         The zero stays below wc / 3 at P = 360 and 12 V,
+                                           which is the binding period (6784 at
+                                           BAL_KP = 832). With BAL_KP = 0 the loop is an
+                                           integrator on the phase lag and oscillates from
+                                           about BAL_KI = 2048
 BAL_LIM     32 to 64, or 0 (trims held     A phase at 240 A and 10 % low DCR needs 9 LSB at
             at zero)                       10.8 V. A trim of BAL_LIM moves a phase by up to
                                            BAL_LIM x 0.37 A, which bounds what a failed IMON
                                            can do
 ==========  =============================  ====================================================
 
+The margins of L(z) at the edges of the ranges and 13.2 V are listed below.
+
+=======  ======  ============  ============  ============  ============
+BAL_KP   BAL_KI  Gain margin   Phase margin  Gain margin   Phase margin
+                 P = 360       P = 360       P = 900       P = 900
+=======  ======  ============  ============  ============  ============
+832      6784    6.1           48 degrees    2.54          34 degrees
+832      0       6.9           65 degrees    2.82          42 degrees
+256      642     21.7          66 degrees    8.9           66 degrees
+=======  ======  ============  ============  ============  ============
+
+BAL_KP ended at 1024, and the limits were given as about 6700 and 2900.
+Those hold at AVG_SHIFT = 6, but the rule below sets 7 at P = 360 and 8 at
+P = 900. There BAL_KP = 1024 with BAL_KI = 10240 has a gain margin of 2.0
+and a phase margin of 26 degrees at P = 900 and 13.2 V, so the range now
+ends at 832. The statement that BAL_KI = 65535 at BAL_KP = 1024 stayed
+stable was removed, because that zero lies above the crossover. At P = 360
+and BAL_LIM = 64 it gave trims of 50.6 LSB rms and 128 LSB p-p at 240 A,
+which is a limit cycle held by BAL_LIM.
+
+The proportional path passes the noise of the sensed error to the trims at
+BAL_KP / 16 LSB per ampere. At P = 900 and BAL_KP = 1024 the trims varied
+by 15 to 19 LSB rms with no effective limit (BAL_LIM = 1024), about 0.27 A
+rms of sensed error, and at BAL_KP = 256 by 6 to 15 LSB rms. A variation
+near BAL_LIM / sqrt(2) at BAL_LIM = 32 is therefore noise and not an
+oscillation.
+
 The loop equalizes the sensed averages, so the average must hold no ripple
 that depends on the slot. Each slot's average is taken at the sharing update,
 at a fixed point of its own ripple, and at AVG_SHIFT = 6 and P = 900 that
 left 11 % spread with the loop running, against 2.9 % at AVG_SHIFT = 8.
 AVG_SHIFT should therefore give 8 x 2^AVG_SHIFT >= 2 P (7 up to P = 512, 8 up
-to P = 900), which lowers the BAL_KP limits by about 10 %. All balance
+to P = 900), which lowers the BAL_KP limits by 6 to 15 %. All balance
 registers reset to zero, which is the loop off.
 
 8.8 Phase current spread
