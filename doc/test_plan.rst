@@ -192,6 +192,10 @@ Adding and shedding             ``phase_ctrl``,                     ``c_add_seve
 Current balance                 ``phase_balance``,                  ``c_trim_limit``
                                 ``top_sharing_120``,
                                 ``top_sharing_240``
+Balance settings at the edges   ``top_edge_f_1mhz``,
+of their ranges                 ``top_edge_f_400khz``,
+                                ``top_edge_g_1mhz``,
+                                ``top_edge_g_400khz``
 ==============================  ==================================  ================================
 
 2.6 DPWM
