@@ -933,10 +933,12 @@ P     AVG_SHIFT  m      Kmax   BAL_KP limit at 12 V    BAL_KP limit at 13.2 V
 
 The earlier measurements (6144 stable and 8192 oscillating at P = 360, 2048
 stable and 3072 oscillating at P = 900) bracket the bound at AVG_SHIFT = 6
-and 12 V, which is 6748 and 3025. At P = 900, 13.2 V, AVG_SHIFT = 8,
-BAL_KI = 0 and BAL_LIM = 1024 the trims varied by 27 to 82 LSB rms at
-BAL_KP = 2304 and by 91 to 314 LSB rms at BAL_KP = 2688, against 15 to 19 at
-BAL_KP = 1024.
+and 12 V, which is 6748 and 3025. At 13.2 V, with AVG_SHIFT by the rule,
+BAL_KI = 0 and BAL_LIM = 1024, the trims varied by at most 101 LSB rms at
+BAL_KP = 6400 and by 424 to 535 LSB rms at 7168 (P = 360), and by at most
+82 LSB rms at 2304 and 91 to 314 LSB rms at 2688 (P = 900). The bound
+therefore holds at P = 900 and is 11 to 24 % low at P = 360, for a reason
+that was not found.
 
 The ranges below keep a gain margin of at least 2.5 at P = 900 and
 Vin = 13.2 V with BAL_KI at its maximum, and a zero at most a third of the
