@@ -560,7 +560,6 @@ module mrm_comp
       .i_prod     (prod_r),
       .i_draw_hi  (draw_hi),
       .i_draw_lo  (draw_lo),
-      .i_skip_low (1'b0),
       .o_e1       (e1),
       .o_e2       (e2),
       .o_p1       (p1),

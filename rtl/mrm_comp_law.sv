@@ -26,7 +26,6 @@ module mrm_comp_law
     input  comp_prod_t               i_prod,
     input  logic                     i_draw_hi,
     input  logic                     i_draw_lo,
-    input  logic                     i_skip_low,
     // Histories and operands
     output err_t                     o_e1,
     output err_t                     o_e2,
@@ -303,10 +302,8 @@ module mrm_comp_law
             e2_r       <= e1_r;
           end
 
-          // Bumpless restart with the new coefficients. The skip-mode low flag
-          // of update n joins its other flags here.
+          // Bumpless restart with the new coefficients
           comp_step_t'(COMP_STEP_G): begin
-            clamp_lo_r <= clamp_lo_r || i_skip_low;
             reinit_r   <= i_reinit;
             past_sum_r <= '0;
             if (i_reinit) begin
