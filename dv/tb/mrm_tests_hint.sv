@@ -1053,7 +1053,7 @@ module mrm_tests_hint
           ));
 
     tb.u_lib.wr(A_BAL_GAIN, data_t'((ki << 16) | kp));
-    tb.u_lib.wr(A_BAL_LIM, 32'd655);
+    tb.u_lib.wr(A_BAL_LIM, 32'd64);
     foreach (loads[k]) begin
       tb.u_lib.set_load(loads[k], 5.0, 1);
       tb.u_lib.wait_us(150.0);
