@@ -173,6 +173,29 @@ LR4    The output rule and the carry met in one period in no        medium    A 
        squared                                                                model carries it bit for bit
 =====  ===========================================================  ========  ===========================================================  ==================================
 
+The built rule biased the regulated output at light load in skip mode, as
+the known issues of the README give. A revision that confined the output rule
+to the closed ramp was written into sections 5.5 and 9.9 and read against the
+requirements by a reviewer with no part in it before any RTL was changed. The
+reviewer showed the faults below, so the revision was not adopted. The rule
+stays as reviewed, with a SKIP_MARGIN reset value of two ADC codes, which
+removes the bias at 8 phases and 5 A per phase but not at light load.
+
+=====  ===========================================================  ========  ===========================================================  ==================================
+No.    Failing case                                                 Severity  Fix                                                          Covered by
+=====  ===========================================================  ========  ===========================================================  ==================================
+LR5    With the rule only on the closed ramp, a soft start in skip  medium    Revision not adopted. The rule keeps acting in CLOSED in     ``top_startup_8ph_*``,
+       mode at 400 kHz and 5 A per phase hands over to CLOSED                 skip mode. A margin above the ripple and noise was proposed  ``top_lr4_8ph_1mhz_prebias``
+       while the integrator still holds the preset of continuous              instead, and two codes were adopted
+       conduction, and 8 phases then deliver about 8.8 A each
+       against 5 A, the output rising at about 7.6 mV/us with
+       nothing to bound it but the loop
+LR6    With the rule only on the closed ramp, SKIP_EN written from  medium    Revision not adopted, for the reason of LR5                  ``top_light_skip_*``
+       0 to 1 in CLOSED at 40 A on 8 phases starts diode emulation
+       at the duty of continuous conduction, and the output rises
+       at about 7.6 mV/us
+=====  ===========================================================  ========  ===========================================================  ==================================
+
 5 Droop-Response and Power-Capping Controller
 =============================================
 
