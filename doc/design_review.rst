@@ -190,7 +190,7 @@ LR5    With the rule only on the closed ramp, a soft start in skip  medium    Re
        conduction, and 8 phases then deliver about 8.8 A each
        against 5 A, the output rising at about 7.6 mV/us with
        nothing to bound it but the loop
-LR6    With the rule only on the closed ramp, SKIP_EN written from  medium    Revision not adopted, for the reason of LR5                  ``top_light_skip_*``
+LR6    With the rule only on the closed ramp, SKIP_EN written from  medium    Revision not adopted, for the reason of LR5                  ``top_random_*``
        0 to 1 in CLOSED at 40 A on 8 phases starts diode emulation
        at the duty of continuous conduction, and the output rises
        at about 7.6 mV/us
