@@ -1036,7 +1036,7 @@ module mrm_tests_hint
     tb.u_lib.set_defaults();
     tb.u_lib.n_phase = 8;
     tb.u_loop.arg_list("LOADS", "120,240", loads);
-    kp = tb.u_loop.arg_int("BAL_KP", 1024);
+    kp = tb.u_loop.arg_int("BAL_KP", 832);
     ki = tb.u_loop.arg_int("BAL_KI", 4096);
     inject_mismatch();
     tb.u_lib.configure();

@@ -52,7 +52,7 @@ module mrm_tests_light
   // ---------------------------------------------------------------------------
   // Light-load settings and limits
   // ---------------------------------------------------------------------------
-  localparam int BAL_KP = 1024;
+  localparam int BAL_KP = 832;
   localparam int BAL_KI = 4096;
   localparam int BAL_LIM = 64;
   localparam real SHARE_LIMIT_PCT = 3.0;

@@ -42,7 +42,7 @@ module mrm_tests_startup
   // Balance loop settings from the recommended ranges (Block Specification,
   // section 8.7). The tests with per-phase limits run with them, because the
   // phases spread far apart without the loop.
-  localparam int BAL_KP = 1024;
+  localparam int BAL_KP = 832;
   localparam int BAL_KI = 4096;
   localparam int BAL_LIM = 64;
 
