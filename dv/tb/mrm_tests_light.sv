@@ -183,7 +183,7 @@ module mrm_tests_light
 
   function automatic void trace_print(input update_t u, input string tag);
     $display(
-        "trace: %s: %s %9.2f us e %5d (%6.2f mV) droop %6.2f mV setpoint %.4f V Vout %.4f V, Vout-setpoint %+6.2f mV, Vout-load line %+6.2f mV, IL %6.1f A, Iload %6.1f A, slope %5d armed %0d settle %3d fast %0d, u %0d I %0d D %0d low %0d",
+        "trace: %s: %s %9.2f us e %5d (%6.2f mV) droop %6.2f mV setpoint %.4f V Vout %.4f V, Vout-setpoint %6.2f mV, Vout-load line %6.2f mV, IL %6.1f A, Iload %6.1f A, slope %5d armed %0d settle %3d fast %0d, u %0d I %0d D %0d low %0d",
         trace_what, tag, u.time_us, u.e, real'(u.e) * E_LSB_MV, real'(u.droop) * E_LSB_MV,
         update_setpoint(u), u.vout, (u.vout - update_setpoint(u)) * 1.0e3,
         (u.vout - update_load_line(u)) * 1.0e3, u.il_total, u.iload, u.slope, u.armed, u.settle,
@@ -213,7 +213,7 @@ module mrm_tests_light
     entries  = trace_entries;
     if (trace_entries == 0) return;
     $display(
-        "figure: %s: %0d fast-path entries, e %0d..%0d at entry, Vout-setpoint %+.2f..%+.2f mV, Vout-load line at the load current %+.2f..%+.2f mV",
+        "figure: %s: %0d fast-path entries, e %0d..%0d at entry, Vout-setpoint %.2f..%.2f mV, Vout-load line at the load current %.2f..%.2f mV",
         trace_what, trace_entries, trace_e_min, trace_e_max, trace_gap_min, trace_gap_max,
         trace_line_min, trace_line_max);
   endtask
