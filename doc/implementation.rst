@@ -26,8 +26,11 @@ picoseconds. Its values are listed below.
 =============================  ================  ==========================================
 Constraint                     Value             Applies to
 =============================  ================  ==========================================
-Clock period                   2780 ps           ``i_clk``
-Clock uncertainty              50 ps             Setup and hold
+Clock period                   2780 ps           ``i_clk`` and the virtual port clock
+Clock uncertainty, setup       50 ps             Both clocks
+Clock uncertainty, hold        10 ps             Both clocks
+Clock latency before the tree  190 ps            ``i_clk``, ideal, replaced by the tree
+Port clock source latency      190 ps            Virtual clock of every port delay
 Maximum input delay            834 ps            Every input but ``i_clk``
 Minimum input delay            50 ps             Every input but ``i_clk``
 Maximum output delay           834 ps            Every output
@@ -35,9 +38,23 @@ Minimum output delay           50 ps             Every output
 False path                     from the port     ``i_phase_ready``, ``i_phase_fault``
 =============================  ================  ==========================================
 
-The port delays are 30% of the period. The power-stage status inputs are
+The port delays are 30% of the period. They are counted from a virtual clock
+whose source latency is the estimated insertion delay of the clock tree (180
+to 210 ps in the routed block), so that a path from a port sees the same
+clock arrival at its register as a register path does. Counted from the
+ideal clock at the pin, the 50 ps minimum input delay fell short of the tree
+by about 150 ps and every path from an input was padded for hold. The hold
+uncertainty is 10 ps because a hold check launches and captures on one edge,
+so the period jitter that the 50 ps setup figure covers does not apply, and
+the routed tree carries its own skew. With 50 ps for hold as well, the hold
+repair padded about 7,400 short register paths at the fast corner. The README
+gives the hold buffer counts before and after. The power-stage status inputs are
 asynchronous and enter through two-flop synchronizers, so they carry delays
 only to satisfy the port rule and are excluded from timing.
+
+The DPC's synthesis reads ``syn/mrm_dpc_top.sdc``, which holds the same
+clock and port rules with its asynchronous alert input in place of the
+power-stage status.
 
 3 Synthesis
 ===========
@@ -97,6 +114,9 @@ The router left a DRC violation              ``5_route_drc.rpt``
 Setup or hold slack is negative at WC or BC  ``6_figures.rpt``, ``6_finish.rpt``
 A slew, capacitance or fanout limit fails    ``6_finish.rpt``
 ===========================================  =======================================
+
+It also prints the number of hold buffers, the cells that the hold repair
+inserted, counted by the name that the repair gives them.
 
 6 Equivalence
 =============
