@@ -390,13 +390,7 @@ SKIP_EN and SKIP_MARGIN are the values of the accept cycle. The flag of the
 last closed-ramp update therefore holds into CLOSED until the first CLOSED
 update. In CLOSED with the error filter off (ERR_SHIFT 0) and the load line
 off, e moves in steps of 64, so every SKIP_MARGIN from 1 to 64 sets the flag at
-one ADC code (0.5 mV) above the target. The reset value of 128 sets it at two
-codes (1 mV). With the noise of the error ADC (about 0.3 LSB rms), its
-quantization and the output ripple, an output held at its target reads one code
-high on many samples, while a reading two codes high needs an excursion of
-1.5 LSB, five times the noise.
-
-In SS_OPEN the DPWM skips every pulse while the flag is set. This
+one ADC code (0.5 mV) above the target. In SS_OPEN the DPWM skips every pulse while the flag is set. This
 keeps a pre-charged output from being sunk through the low-side switches,
 and keeps a lightly loaded output from overcharging under open-loop duty. An
 output held above the window by another source keeps the loop in SS_OPEN with

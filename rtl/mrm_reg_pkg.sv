@@ -220,7 +220,7 @@ package mrm_reg_pkg;
   localparam period_t             RST_PERIOD       = 10'd360;
   localparam logic [MINT_W-1:0]   RST_MIN_ON       = 8'd11;
   localparam logic [MINT_W-1:0]   RST_MIN_OFF      = 8'd18;
-  localparam margin_t             RST_SKIP_MARGIN  = 12'd128;
+  localparam margin_t             RST_SKIP_MARGIN  = 12'd64;
   localparam duty_t               RST_DUTY_MIN     = 16'h0000;
   localparam duty_t               RST_DUTY_MAX     = 16'h4000;
   localparam u16_t                RST_VREF         = 16'd9600;

@@ -155,7 +155,7 @@
 #define MRM_UV_CFG_RESET                0x00040338u
 #define MRM_VINUV_CFG_RESET             0x06407080u
 #define MRM_HINT_CFG_RESET              2u
-#define MRM_SKIP_MARGIN_RESET           128u
+#define MRM_SKIP_MARGIN_RESET           64u
 #define MRM_CAL_RESET                   0x08004000u
 #define MRM_OC_LIMIT_RESET              0x00000FFFu
 

@@ -89,7 +89,7 @@ enum { REF_FP_IDLE = 0, REF_FP_ACTIVE = 1, REF_FP_HOLDOFF = 2 };
 #define REF_SETTLE_BAND   256
 #define REF_SETTLE_COUNT  25
 #define REF_SETTLE_MAX    255
-#define REF_SKIP_MARGIN   128
+#define REF_SKIP_MARGIN   64
 
 typedef struct {
   int64_t ki, b0, b1, b2, a1, a2, g;

@@ -335,8 +335,7 @@ static void comp_start(ref_comp_t *c, int64_t duty_max, int64_t step)
   cfg.fp_holdoff = 64;
   cfg.settle_band  = REF_SETTLE_BAND;
   cfg.settle_count = REF_SETTLE_COUNT;
-  // The skip-flag cases are written for a margin of one ADC code, not the reset value
-  cfg.skip_margin  = 64;
+  cfg.skip_margin  = REF_SKIP_MARGIN;
   ref_comp_cfg(c, &cfg);
 }
 

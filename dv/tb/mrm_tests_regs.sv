@@ -71,7 +71,7 @@ module mrm_tests_regs
       '{A_UV_CFG, 32'h0004_0338},
       '{A_VINUV_CFG, 32'h0640_7080},
       '{A_HINT_CFG, 32'd2},
-      '{A_SKIP_MARGIN, 32'd128}
+      '{A_SKIP_MARGIN, 32'd64}
   };
 
   localparam int N_ZERO = 14;
@@ -257,12 +257,12 @@ module mrm_tests_regs
     tb.u_lib.wr_expect(A_FP_SETTLE, 32'h0019_0100, 4'hF, RESP_OKAY);
 
     tb.u_lib.wr_expect(A_SKIP_MARGIN, 32'd0, 4'hF, RESP_SLVERR);
-    tb.u_lib.rd_check(A_SKIP_MARGIN, 32'd128, ALL, "SKIP_MARGIN after a write of zero");
+    tb.u_lib.rd_check(A_SKIP_MARGIN, 32'd64, ALL, "SKIP_MARGIN after a write of zero");
     tb.u_lib.wr_expect(A_SKIP_MARGIN, 32'd1, 4'hF, RESP_OKAY);
     tb.u_lib.rd_check(A_SKIP_MARGIN, 32'd1, ALL, "SKIP_MARGIN 1");
     tb.u_lib.wr_expect(A_SKIP_MARGIN, 32'd4095, 4'hF, RESP_OKAY);
     tb.u_lib.rd_check(A_SKIP_MARGIN, 32'd4095, ALL, "SKIP_MARGIN 4095");
-    tb.u_lib.wr_expect(A_SKIP_MARGIN, 32'd128, 4'hF, RESP_OKAY);
+    tb.u_lib.wr_expect(A_SKIP_MARGIN, 32'd64, 4'hF, RESP_OKAY);
   endtask
 
   task automatic command_errors();
