@@ -390,7 +390,13 @@ SKIP_EN and SKIP_MARGIN are the values of the accept cycle. The flag of the
 last closed-ramp update therefore holds into CLOSED until the first CLOSED
 update. In CLOSED with the error filter off (ERR_SHIFT 0) and the load line
 off, e moves in steps of 64, so every SKIP_MARGIN from 1 to 64 sets the flag at
-one ADC code (0.5 mV) above the target. In SS_OPEN the DPWM skips every pulse while the flag is set. This
+one ADC code (0.5 mV) above the target. A SKIP_MARGIN above 64 leaves a band
+between one code and the margin in which the output rule does not skip and
+the closed ramp, which ends only with the output at most one code above its
+target, does not end, so that a lightly loaded output can hold soft start
+until SS_TIMEOUT. At two codes (128) this was seen at 8 phases and light load.
+
+In SS_OPEN the DPWM skips every pulse while the flag is set. This
 keeps a pre-charged output from being sunk through the low-side switches,
 and keeps a lightly loaded output from overcharging under open-loop duty. An
 output held above the window by another source keeps the loop in SS_OPEN with
