@@ -12,12 +12,14 @@ module tb;
   // ---------------------------------------------------------------------------
   // Clock, reset and cycle count
   // ---------------------------------------------------------------------------
-  logic   i_clk;
+  logic   i_clk = 1'b0;
   logic   i_rst_n;
   longint cycle = 0;
 
-  // The plant keeps its own time at 360 MHz, so the delay unit does not matter
-  initial i_clk = 1'b0;
+  // The plant keeps its own time at 360 MHz, so the delay unit does not matter.
+  // The clock starts low in its declaration, because a time-zero assignment from
+  // an unknown or random value is a falling edge that can step the plant once
+  // before the first rising edge, with the outputs of an unreset block.
   always #1 i_clk = ~i_clk;
   always @(posedge i_clk) begin
     cycle <= cycle + 1;
