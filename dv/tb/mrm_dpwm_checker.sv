@@ -273,6 +273,7 @@ module mrm_dpwm_checker
   bit          oc_hold_prev_r  [NPH];
   bit          ramp_in_prev_r  [NPH];
   bit          member_prev_r   [NPH];
+  bit          launch_prev_r   [NPH];
   bit          ss_skip_prev_r;
   bit          skip_mode_prev_r;
   loop_state_e loop_prev_r;
@@ -471,6 +472,7 @@ module mrm_dpwm_checker
         oc_hold_prev_r[p] = 0;
         ramp_in_prev_r[p] = 0;
         member_prev_r[p]  = 0;
+        launch_prev_r[p]  = 0;
       end
       ss_skip_prev_r   = 0;
       skip_mode_prev_r = 0;
@@ -700,7 +702,11 @@ module mrm_dpwm_checker
           pulse_start_r[p] = c;
           pulse_wait_r[p]  = !skipped_r[p];
           last_start_r[p]  = c;
-          disturbed_r[p]   = disturb || (found ? row == 1 || row == 2 : forced);
+          // The channel already acts on the fast path, a forced low or a withdrawn
+          // drive in the cycle before the start is seen, because that cycle launches
+          // the period. A fast-path pulse taken there uses up the period at MIN_ON.
+          disturbed_r[p]   = disturb || launch_prev_r[p] ||
+              (found ? row == 1 || row == 2 : forced);
         end
 
         // Pulse width against the on-count, HIGH from the period start or one cycle later
@@ -740,6 +746,7 @@ module mrm_dpwm_checker
         oc_hold_prev_r[p] = i_oc_hold[p];
         ramp_in_prev_r[p] = i_ramp_in[p];
         member_prev_r[p]  = member_now[p];
+        launch_prev_r[p]  = i_fast || i_force_low[p] || !i_drive_ok[p];
       end
       ss_skip_prev_r   = i_ss_skip;
       skip_mode_prev_r = skip_mode_now();
