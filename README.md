@@ -134,7 +134,7 @@ in each row.
 | Overload recovery, 15, 25 and 100 us in current limit at 1 MHz and 400 kHz, then 120 A | at most 20 mV, no OV | 6.4 to 10.3 mV, no OV | `make test` (`top_ovl_recovery_*`) |
 | Unhinted 40 to 200 A step on two phases held by their current limits | at most 20 mV recovery, no OV | 4.6 mV, no OV | `make test` (`top_overload_step`) |
 | Start-up from 0 V, 0.7 V and 0.9 V, 8 phases, 400 kHz and 1 MHz, skip on and off, 5 and 30 A per phase, 10.8 and 13.2 V | no more than 10 mV over the setpoint or pre-bias, no sink over 1 A above target, no overcurrent, no cause, static accuracy | all 48 starts pass, worst overshoot 8.5 mV | `make test` (`top_startup_8ph_*`) |
-| The same start-up matrix with 1 and 2 phases | as above | 68 of 96 starts pass (see known issues) | `make test` (`top_startup_1ph_*`, `top_startup_2ph_*`) |
+| The same start-up matrix with 1 and 2 phases | as above | 67 of 96 starts pass (see known issues) | `make test` (`top_startup_1ph_*`, `top_startup_2ph_*`) |
 | Sample to duty command | at most 20 cycles | 15 cycles | `make test` (`top_loop_fixed_*`) |
 | Compensator against its double-precision twin, 100,000 unsaturated updates | within 2 LSB | u 0.55 LSB of Q2.22, duty 0.50 LSB of Q0.16 | `make test` (`comp`) |
 | IMON strobe to the end of a pulse over the limit | at most 5 cycles | 2 cycles | `make test` (`top_overload_*`, `top_imon_same_cycle`) |
@@ -183,13 +183,15 @@ with other jobs.
 
 The tests that fail on the present design are listed in
 `dv/tests/cases/known_issues.txt`. They run in every `make test` and are
-reported, but do not fail it. None of them is a data corruption or a hang:
-the bit-exact comparison with the reference model holds in every one of
-them, and each is a figure of the plant that misses its limit.
+reported, but do not fail it. None of them is a data corruption: the
+bit-exact comparison with the reference model holds in every one of them.
+One is a hang of the closed ramp at no load, and every other one is a figure
+of the plant that misses its limit.
 
 | Item | Reason |
 |---|---|
-| Start-up with one and two phases | 28 of the 96 one- and two-phase starts miss a limit. With skipping off at 400 kHz, the output is up to 13.3 mV from its target after diode emulation is released. One phase at 400 kHz and 30 A settles slowly, with mean errors down to -6.7 mV in the 200 us window. At 1 MHz from 0 V, minimum pulses into a near-zero output ratchet the phase current to 62.3 to 63.2 A, past the 60 A limit of the test, and at 30 A with skipping on the overcurrent cause stops the rail. In skip mode at 400 kHz and 5 A per phase, the output rule holds the output near SKIP_MARGIN above its target while the integrator winds down, with mean errors of +0.51 to +0.77 mV (`top_startup_1ph_*`, `top_startup_2ph_*`). Every 8-phase start passes. |
+| Start-up with one and two phases | 29 of the 96 one- and two-phase starts miss a limit. With skipping off at 400 kHz, the output is up to 13.3 mV from its target after diode emulation is released. One phase at 400 kHz and 30 A settles slowly, with mean errors down to -6.7 mV in the 200 us window. At 1 MHz from 0 V, minimum pulses into a near-zero output ratchet the phase current to 62.3 to 63.2 A, past the 60 A limit of the test, and at 30 A with skipping on the overcurrent cause stops the rail. In skip mode at 400 kHz and 5 A per phase, the output rule holds the output near SKIP_MARGIN above its target while the integrator winds down, with mean errors of +0.51 to +0.77 mV (`top_startup_1ph_*`, `top_startup_2ph_*`). Every 8-phase start passes. |
+| Closed ramp at no load | With no load the closed ramp can end 1.4 to 2.2 mV over its target (Vout 0.7514 and 0.7522 V). SKIP_MARGIN (128, two ADC codes) then skips every pulse, nothing discharges the output, and the last closed-ramp update never sees e at or above END_E_MIN (-64), so the loop stays in SS_CLOSED (`top_random_4`, `top_edge_f_400khz`). With SKIP_MARGIN at 64 the seed of `top_random_4` closes after 103.8 us. |
 | Light load in skip mode | At 0.5 A on two phases and 0.3 A on one, below the 5 A range of the static accuracy target, the output settles to +0.99 mV and +1.10 mV in the test's window (`top_light_skip_1`, `top_light_skip_2`). After the load falls from 5 A per phase, the output rule holds the output near SKIP_MARGIN above its target while the integrator winds down to the duty of discontinuous conduction, which it has not reached when the window ends. |
 | Bank change while the error moves | `top_bank_steady_error` finds the error spanning 287 LSB before its change, over its own 256 LSB bound, while the loop tracks a 10 A/us ramp. `top_bank_switch_2`, which now runs its own seed, sees a 632 LSB mean duty shift when the count goes from 8 to 6 phases. |
 | Overcurrent strobe count | `top_imon_same_cycle` needs 10 over-limit strobes on phase 7 with its limit at its own average, and sees 9. The count follows the noise of the slot bias correction. `top_imon_same_cycle_2` sets the limit 1 A below the average and passes (11 strobes, 2 cycles latency). |
@@ -203,6 +205,7 @@ them, and each is a figure of the plant that misses its limit.
 ## Release
 
 This is release 1.0 of Marmolada-VRM. Every feature of the requirements is
-built. The known issues above are figures that miss their limits in the plant
-model, each listed with its measured value. `make pnr`, `make equiv` and
+built. The known issues above are listed with their measured values. All but
+the closed ramp at no load are figures that miss their limits in the plant
+model. `make pnr`, `make equiv` and
 `make gls` were run on the release RTL and are not part of CI.
