@@ -207,5 +207,5 @@ of the plant that misses its limit.
 This is release 1.0 of Marmolada-VRM. Every feature of the requirements is
 built. The known issues above are listed with their measured values. All but
 the closed ramp at no load are figures that miss their limits in the plant
-model. `make pnr`, `make equiv` and
-`make gls` were run on the release RTL and are not part of CI.
+model. `make pnr`, `make equiv` and `make gls` were run on the release RTL
+and are not part of CI.
