@@ -574,7 +574,14 @@ module tb_dpc_throttle;
     cfg.en      = 1'b0;
     cluster_sev = '0;
     alert       = 1'b0;
-    while (state != DPC_OFF) begin
+
+    // Bound the wait for OFF as the drain scenario does, so that a block stuck
+    // in DRAIN fails here instead of running into the runner's time-out
+    for (int t = 0; state != DPC_OFF; t++) begin
+      if (t == 900) begin
+        fail(E_STATE, 0, "carry setup: drain did not reach OFF within 900 cycles");
+        break;
+      end
       settle_and_check();
       cycle();
     end
