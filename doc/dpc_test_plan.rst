@@ -232,3 +232,40 @@ Cover point                 Event                                               
 ``c_reset_in_transfer``     Reset asserted while a request is valid             ``dpc_reset_traffic``
 ``c_first_cycle_access``    A read taken in the first cycle after the release   ``dpc_first_access``
 ==========================  ==================================================  ======================
+
+7 Mutant Testing
+================
+
+Mutants M31 to M60 of the mutant table are one-line faults in the DPC RTL
+(units ``dpc_registers``, ``dpc_droop``, ``dpc_cap`` and ``dpc_throttle``).
+Each is applied to a copy of the RTL and run against the test named in its
+row. A mutant is caught when that test fails on a check, an assertion or its
+own cycle bound. A build error or the time-out of the runner catches nothing.
+A mutant that no port can observe is proved equal to the design by the
+equivalence flow at NS = 8 and NC = 16, and the same config must find a
+control change different, to show that the proof can fail.
+
+The table below gives the result of the last run of the DPC share.
+
+==========  =====  ==================================================
+Result      Count  Mutants
+==========  =====  ==================================================
+Caught      22     M31 to M34, M38 to M42, M47 to M57, M59, M60
+Equivalent  8      M35 to M37, M43 to M46, M58
+Waived      0
+==========  =====  ==================================================
+
+The equivalent mutants cannot reach a port for the reasons below.
+
+* A loop run one step past its array (M35, M36, M43, M44, M58) writes an
+  element that does not exist, or a read-back word outside the map, which
+  answers DECERR with zero data.
+* The section decode with ``>`` in place of ``>=`` (M37) still decodes
+  address 0x300 as no section, because 0x300 shifted right by 8 is 3.
+* The two clamps with ``>=`` in place of ``>`` (M45, M46) choose between two
+  equal values at equality.
+
+M41 and M42 are caught by ``dpc_severity``, which places codes within two of
+each corrected threshold with offsets drawn from -40 to 40. M57 holds the block in DRAIN,
+and ``dpc_unit_throttle`` catches it by a 900-cycle bound on its wait for
+OFF.
