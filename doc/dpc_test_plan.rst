@@ -269,3 +269,26 @@ M41 and M42 are caught by ``dpc_severity``, which places codes within two of
 each corrected threshold with offsets drawn from -40 to 40. M57 holds the block in DRAIN,
 and ``dpc_unit_throttle`` catches it by a 900-cycle bound on its wait for
 OFF.
+
+8 Coverage Results
+==================
+
+``make coverage`` runs the whole test list in Verilator and prints the DPC's
+figures beside the regulator's, counting the DPC's RTL and the shared
+wrappers. They are not yet gated. The figures of the release are listed
+below.
+
+==============================  ==============  =======
+Figure                          Hit             Share
+==============================  ==============  =======
+Lines                           926 of 927      99.9%
+Branches                        371 of 374      99.2%
+Cover points                    9 of 9          100.0%
+==============================  ==============  =======
+
+The line and branch not reached are the table entry of the reciprocal of 1 in
+``mrm_dpc_pkg`` (``dpc_dp4`` runs classes of one cluster, and why the split
+never asks for that entry was not examined) and the saturation branches of
+two throttle counters that only its assertions read (``quiet_r`` and
+``since_step_r``, lines 266 and 271), which 70,000 cycles at level 256 did
+not reach.

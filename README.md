@@ -1,13 +1,32 @@
 # Marmolada-VRM
 
-Marmolada-VRM is a one-to-eight-phase digital buck controller for a 0.75 V,
-240 A SmartNIC core rail fed from 12 V. It adds phases ahead of load from host
-hints, sheds them on a decaying load estimate, drives a 16-bit dithered DPWM
-and runs a fixed-point compensator with exact Vin feedforward that matches its
-C reference model bit for bit. The RTL is SystemVerilog at one clock of
-360 MHz in ASAP7.
+This repository holds two blocks for a SmartNIC, each usable alone, with the
+prefix `mrm_`. They share only generic wrappers: the AXI4-Lite slave, its
+package and the synchronizers.
 
-## Block diagram
+Marmolada-VRM, the regulator, is a one-to-eight-phase digital buck controller
+for a 0.75 V, 240 A SmartNIC core rail fed from 12 V. It adds phases ahead of
+load from host hints, sheds them on a decaying load estimate, drives a 16-bit
+dithered DPWM and runs a fixed-point compensator with exact Vin feedforward
+that matches its C reference model bit for bit.
+
+The droop-response and power-capping controller (DPC) throttles the NIC's
+packet core clusters. A droop path lowers the issue enables of the clusters
+near a drooping on-die sensor within three clock edges, and a power-cap path
+holds rail power and current under two PI power limits and a current limit
+from telemetry. Every arithmetic path matches its C reference model bit for
+bit.
+
+Both are SystemVerilog at one clock of 360 MHz in ASAP7.
+
+| Block | Top | File list | Specification | Interface | Register header |
+|---|---|---|---|---|---|
+| Regulator | `mrm_top` | `rtl/mrm.f` | Block Specification (`doc/specification.rst`) | Interface Specification (`doc/interface.rst`) | `sw/mrm_regs.h` |
+| DPC | `mrm_dpc_top` | `rtl/mrm_dpc.f` | DPC Block Specification (`doc/dpc_specification.rst`) | DPC Interface Specification (`doc/dpc_interface.rst`) | `sw/mrm_dpc_regs.h` |
+
+## Regulator
+
+### Block diagram
 
 ```
                  AXI4-Lite                          i_phase_ready/fault
@@ -33,7 +52,7 @@ C reference model bit for bit. The RTL is SystemVerilog at one clock of
                   +------------------------------^
 ```
 
-## Features
+### Features
 
 - One to eight phases, 400 kHz to 1 MHz per phase, carriers spaced 360/N
   degrees and re-spaced at period boundaries.
@@ -49,26 +68,84 @@ C reference model bit for bit. The RTL is SystemVerilog at one clock of
 - 16-bit duty with first-order sigma-delta dither, minimum on and off times,
   pulse skipping with diode emulation, and a slot bias correction that gives
   every carrier slot the same mean duty.
-- Load-step fast path, per-phase current balance with calibrated IMON.
+- Light-load pulse rules under diode emulation: a per-phase carry of short
+  on-counts that fires pulses of exactly the minimum on time, and an output
+  rule that skips pulses while every phase is in discontinuous conduction
+  and the output is above its target by SKIP_MARGIN.
+- Load-step fast path with a level trigger and a slope trigger on the raw
+  error, armed only once the error has settled, and per-phase current
+  balance with calibrated IMON.
 - Phase adding from host hints ahead of load and shedding on a decaying load
   estimate.
 - Cycle-by-cycle overcurrent, OV, UV, Vin UV and power-stage fault handling
   with latched causes and an interrupt.
 
+## DPC
+
+### Block diagram
+
+```
+   AXI4-Lite            i_sns_valid/code[8]          i_tlm_valid/volt/curr
+       |                        |                              |
+ +-----v------+          +------v-------+               +------v-------+
+ | axil_slave |   cfg    | droop        |               | tlm          |
+ | dpc_regfile|--------->| thresholds,  |               | interval,    |
+ | causes,irq |<---------| stale, stats |               | hold, stale  |
+ +-----+------+  status  +------+-------+               +------+-------+
+       |                        | cluster severity             | launch
+       |                        v                              v
+       |                 +------+-------+  cap levels   +------+-------+
+ i_alert --> sync ------>| throttle     |<--------------| cap          |
+       |                 | target, hold,|               | P, avg, E,   |
+       v                 | release,     |               | PI x2, Icc,  |
+     o_irq               | pattern      |               | class split  |
+                         +------+-------+               | (one mult)   |
+                                |                       +--------------+
+                                v
+                     o_issue_en[16], o_level[16]
+```
+
+### Features
+
+- Eight droop sensors with per-sensor enable and calibration offset, three
+  ordered thresholds, severity 0 to 3 mapped to three levels, an 8-bit sensor
+  mask per cluster, stale detection with a stale severity, and the lowest
+  corrected code and a count of severe entries per sensor.
+- Sensor sample to throttle level and first blocked cycle at level 256 in
+  three clock edges.
+- Telemetry capture with its interval, a one-deep holding register with
+  overrun count, and a stale timeout that replaces the cap demand by a safe
+  demand.
+- Power, a 64-bit energy count, short and long exponential averages with a
+  fixed 20 fraction bits, two PI power limiters with anti-windup and a current
+  limiter with step and hysteresis, all on one shared two-stage multiplier in
+  a fixed 32-cycle update.
+- Cap demand in cluster-levels, split over four priority classes with a
+  ceiling each, as q or q + 1 levels per cluster, with no divider.
+- Per-cluster target from the droop level, the cap level, an alert level and
+  a software floor, applied at once and released by a programmed step and
+  interval after a hold. Disabling drains the levels with the droop path
+  armed, and reset alone is an immediate fail-open.
+- Issue enables from one shared bit-reversed counter with a per-cluster
+  offset, so that blocked cycles of the clusters do not line up, and 64-bit
+  blocked-cycle counters with a high-word snapshot.
+
 ## Documents
 
-- Block Specification (`doc/specification.rst`): behaviour and number formats.
-- Interface Specification (`doc/interface.rst`): ports, registers, reset and
-  access rules.
-- Design Review (`doc/design_review.rst`): faults found in the plan and the
-  tests that cover them.
+- Block Specification (`doc/specification.rst`) and DPC Block Specification
+  (`doc/dpc_specification.rst`): behaviour, number formats and timing.
+- Interface Specification (`doc/interface.rst`) and DPC Interface
+  Specification (`doc/dpc_interface.rst`): ports, registers, reset and access
+  rules.
+- Design Review (`doc/design_review.rst`): faults found in the plans of both
+  blocks and the tests that cover them.
 - Formal Proofs (`doc/formal.rst`): what each proof shows and its size.
 - Implementation (`doc/implementation.rst`): constraints, synthesis, layout,
   the equivalence proof and the gate-level tests.
-- Test Plan (`doc/test_plan.rst`): the tests and cover points of every
-  feature, mode, invariant, corner case and review finding, and the coverage
-  goals and results.
-- Register header for software: `sw/mrm_regs.h`.
+- Test Plan (`doc/test_plan.rst`) and DPC Test Plan (`doc/dpc_test_plan.rst`):
+  the tests and cover points of every feature, mode, invariant, corner case
+  and review finding, and the coverage goals and results.
+- Register headers for software: `sw/mrm_regs.h`, `sw/mrm_dpc_regs.h`.
 - Team tools and versions: `tools/README.rst`.
 
 ## Build and test
@@ -80,20 +157,23 @@ distribution packages it needs and calls `make lint`, `make elab`,
 Every line of the test list gives its seed, which the runner passes to the
 simulator and, as `+SEED`, to the testbench. The seed drives the testbench's
 own generator, the plant's noise and the bus timing, and a top-level run
-without one fails. The `top_random_*` lines change modes at random while the
-loop runs and differ only in their seed.
+without one fails. Every top-level line has a seed of its own. The
+`top_random_*` and `dpc_random_*` lines change modes at random while the
+block runs and differ only in their seed. The regulator's lines are named
+`top_*` and the unit benches by their unit, and the DPC's lines `dpc_*`.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the shipped file list `rtl/mrm.f`, waivers with reasons in `rtl/lint_waivers.vlt` |
-| `make test` | Every line of `dv/tests/cases/tests.txt` (unit benches, the C model test and top-level tests against the plant) in the simulator, in parallel |
+| `make lint` | Verilator `-Wall` and slang on both shipped file lists, `rtl/mrm.f` and `rtl/mrm_dpc.f`, waivers with reasons in `rtl/lint_waivers.vlt` |
+| `make test` | Every line of `dv/tests/cases/tests.txt` (unit benches, the C model tests and top-level tests of both blocks against their plants) in the simulator, in parallel |
 | `make test-verilator` | The same list in Verilator, built once per testbench with coverage on and every line run from its build |
-| `make coverage` | The whole list in Verilator from the same builds, then line and branch coverage of `rtl/` and the cover points of the test plan (Test Plan, section 8), failing below 90% of lines or branches or on a cover point not hit |
-| `make elab` | Elaboration check by the synthesis tool: no latch, loop, undriven or multiply driven net |
-| `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/ci_units.txt`, each against its test, with the equivalence proofs of survivors |
+| `make coverage` | The whole list in Verilator from the same builds, then line and branch coverage of the regulator's RTL and the cover points of its test plan (Test Plan, section 8), failing below 90% of lines or branches or on a cover point not hit. The DPC's figures are printed beside them and fail only when they cannot be measured |
+| `make elab` | Elaboration check of both blocks by the synthesis tool: no latch, loop, undriven or multiply driven net |
+| `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` (test bugs applied to a copy, never to the product) for the units listed in `dv/mutants/ci_units.txt`, each against its test, with the equivalence proofs of survivors |
 | `make formal` | SymbiYosys proofs of the divider, bus slave, DPWM phase, hint table, scheduler, event log, phase drive path and protection causes, at small sizes or block size (Formal Proofs, `doc/formal.rst`) |
-| `make synth` | Synthesis and timing of the whole block at the ASAP7 slow corner, 360 MHz |
-| `make pnr` | Synthesis, layout of the whole block by the ASAP7 OpenROAD flow scripts at the WC and BC corners (`syn/config.mk`, `syn/mrm_top.sdc`), the equivalence proof of the routed netlist, and last `syn/check_layout.py`, which prints the figures and fails on a missing report, an unrouted net, a router DRC violation or negative slack |
+| `make synth` | Synthesis and timing of the whole regulator at the ASAP7 slow corner, 360 MHz |
+| `make synth-dpc` | Synthesis and timing of the whole DPC at the ASAP7 slow corner, 360 MHz (`syn/mrm_dpc_top.sdc`) |
+| `make pnr` | Synthesis, layout of the whole regulator by the ASAP7 OpenROAD flow scripts at the WC and BC corners (`syn/config.mk`, `syn/mrm_top.sdc`), the equivalence proof of the routed netlist, and last `syn/check_layout.py`, which prints the figures and fails on a missing report, an unrouted net, a router DRC violation or negative slack |
 | `make equiv` | The equivalence proof of the last routed netlist against the RTL alone |
 | `make gls` | Synthesis, then `top_loop_fixed_1` and `top_static_acc_1` built with GATE_LEVEL and the reset bench `dv/gls/tb_gls_reset.sv` on the synthesized netlist (`GLS_NETLIST` names another netlist) |
 
@@ -103,109 +183,193 @@ failures. Both targets share the builds in `build/verilator`, and Verilator
 skips a build whose sources and options have not changed, so either target
 run after the other only reruns the tests.
 
-The whole of `.ci/run` was timed on a clean clone with an empty HOME on
-this 8-core machine, with the release RTL and every job at its default
-count: 16.1 minutes of wall time and 105 minutes of processor time, of which
-the test list, the mutants with their equivalence proofs and the Verilator
-coverage runs take nearly all. On a 2-core machine the same work takes about
-an hour, inside the two hours that CI allows but past the half hour aimed at.
-The equivalence proofs of mutant survivors run in parallel, longest first,
-and most of their time is the two compensator proofs.
+The steps of `.ci/run` were timed on a clean clone with an empty HOME on
+this 8-core machine, shared with other jobs, in two runs: lint, elab and the
+test list took 12.6 minutes, then lint, elab and the mutants 5.9 minutes,
+the formal proofs 3.5 minutes and the Verilator coverage runs 21.0 minutes,
+about 43 minutes in all. The test list, the mutants with their equivalence
+proofs and the Verilator builds and runs take nearly all of it. The test
+list has grown by the DPC and the new regulator tests since release 1.0,
+when the whole run took 16.1 minutes and about an hour on 2 cores. It was
+not timed on 2 cores now and is expected to take well over an hour there,
+inside the two hours that CI allows but past the half hour aimed at.
 
 The simulator, synthesis, layout and equivalence tools are named only in
 `tools/`, whose README gives their versions and the step each one runs.
-`make pnr`, `make equiv` and `make gls` need the ASAP7 platform of the
-OpenROAD flow scripts in `$FLOW_HOME` and are not part of CI. Each target
-records its wall time in `build/wall_time/`.
+`make synth-dpc`, `make pnr`, `make equiv` and `make gls` need the ASAP7
+platform of the OpenROAD flow scripts in `$FLOW_HOME` and are not part of CI.
+The DPC has no layout run yet. Each target records its wall time in
+`build/wall_time/`.
 
 ## Measured results
 
-The figures below were measured in simulation against the C plant, in
+The figures below were measured in simulation against the C plants, in
 Verilator for coverage, or by the synthesis tool, with the make target named
-in each row.
+in each row. The simulation figures come from one run of the whole test list
+on a clean clone of this release.
+
+### Regulator
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Static accuracy, mean Vout minus the load-line setpoint over 200 us, 5 to 240 A, 10.8 to 13.2 V, load line on and off | within 0.5 mV | -0.012 to +0.031 mV | `make test` (`top_static_acc_*`) |
-| Current sharing above 50% load, +-10% DCR, +-3% sense gain, calibrated | within 3% of the mean | 2.73% at 120 A, 1.31% at 240 A | `make test` (`top_sharing_*`) |
-| Phase spread with the balance loop off, 8 phases, +-10% DCR (Block Specification, section 8.8) | within 12.63% at 120 A, 11.63% at 240 A | 11.50% at 120 A, 11.07% at 240 A | `make test` (`top_spread_nobal`) |
-| Hinted step 40 to 200 A at 1 A/ns, two phases, hint 60 us ahead | at most 30 mV | 17.0 mV and 15.5 mV (two seeds) | `make test` (`top_hint_step*`) |
-| The same step without a hint | reported only | 47.1 mV | `make test` (`top_nohint_step`) |
-| Overload recovery, 15, 25 and 100 us in current limit at 1 MHz and 400 kHz, then 120 A | at most 20 mV, no OV | 6.4 to 10.3 mV, no OV | `make test` (`top_ovl_recovery_*`) |
-| Unhinted 40 to 200 A step on two phases held by their current limits | at most 20 mV recovery, no OV | 4.6 mV, no OV | `make test` (`top_overload_step`) |
-| Start-up from 0 V, 0.7 V and 0.9 V, 8 phases, 400 kHz and 1 MHz, skip on and off, 5 and 30 A per phase, 10.8 and 13.2 V | no more than 10 mV over the setpoint or pre-bias, no sink over 1 A above target, no overcurrent, no cause, static accuracy | all 48 starts pass, worst overshoot 8.5 mV | `make test` (`top_startup_8ph_*`) |
-| The same start-up matrix with 1 and 2 phases | as above | 67 of 96 starts pass (see known issues) | `make test` (`top_startup_1ph_*`, `top_startup_2ph_*`) |
+| Static accuracy, mean Vout minus the load-line setpoint over 200 us, 5 to 240 A, 10.8 to 13.2 V, load line on and off | within 0.5 mV | -0.011 to +0.034 mV | `make test` (`top_static_acc_*`) |
+| Current sharing above 50% load, +-10% DCR, +-3% sense gain, calibrated, BAL_KP 832 | within 3% of the mean | 2.49% at 120 A, 1.26% at 240 A | `make test` (`top_sharing_*`) |
+| Phase spread with the balance loop off, 8 phases, +-10% DCR (Block Specification, section 8.8) | within 12.63% at 120 A, 11.63% at 240 A | 10.62% at 120 A, 10.70% at 240 A | `make test` (`top_spread_nobal`) |
+| Hinted step 40 to 200 A at 1 A/ns, two phases, hint 60 us ahead | at most 30 mV | 20.3 mV and 16.4 mV (two seeds) | `make test` (`top_hint_step*`) |
+| The same step without a hint | reported only | 47.2 mV | `make test` (`top_nohint_step`) |
+| Overload recovery, 15, 25 and 100 us in current limit at 1 MHz and 400 kHz, then 120 A, and the unhinted step on two phases held by their limits | at most 20 mV, no OV | 3.9 to 9.2 mV, no OV | `make test` (`top_ovl_recovery_*`, `top_overload_step`) |
+| Start-up from 0 V, 0.7 V and 0.9 V, 8 phases, 400 kHz and 1 MHz, skip on and off, 5 and 30 A per phase, 10.8 and 13.2 V | no more than 10 mV over the setpoint or pre-bias, no sink over 1 A above target in diode emulation, output within 10 mV of target after emulation is released, no overcurrent or cause in soft start, static accuracy | 45 of 48 starts pass, worst overshoot 1.67 mV (see known issues) | `make test` (`top_startup_8ph_*`) |
+| The same start-up matrix with 1 and 2 phases | as above | 73 of 96 starts pass (see known issues) | `make test` (`top_startup_1ph_*`, `top_startup_2ph_*`) |
+| 8 phases, 1 MHz, 13.2 V, 5 A, skip mode, pre-biased at 0.7 V | at most 10 mV overshoot | 0.59 mV | `make test` (`top_lr4_8ph_1mhz_prebias`) |
+| Skip mode, phase added at 130 A on 4 phases at 400 kHz | sharing within 3% | 2.54% | `make test` (`top_skip_add_130a`) |
+| Two phases at 5 A each in skip mode | both fire | 239 pulses each, 0.12% apart | `make test` (`top_skip_two_400khz`) |
+| Step 40 to 200 A after a 240 to 120 A release, 400 kHz, load line off, both triggers on | no entry after the release, entry within 6 cycles of its sample | no entry, entry 3 cycles after the strobe | `make test` (`top_fp_step_400khz_ll0`) |
+| The same releases at 1 MHz, and with the load line on | as above | missed, see known issues | `make test` (`top_fp_release_*`, `top_fp_step_1mhz_ll0`) |
+| Bank change, every ordered bank pair, e held constant | duty of the change update within 1 LSB of the same update without the change | 0 LSB at the change, 1 LSB at the next update | `make test` (`comp`) |
 | Sample to duty command | at most 20 cycles | 15 cycles | `make test` (`top_loop_fixed_*`) |
-| Compensator against its double-precision twin, 100,000 unsaturated updates | within 2 LSB | u 0.55 LSB of Q2.22, duty 0.50 LSB of Q0.16 | `make test` (`comp`) |
-| IMON strobe to the end of a pulse over the limit | at most 5 cycles | 2 cycles | `make test` (`top_overload_*`, `top_imon_same_cycle`) |
+| Compensator against its double-precision twin, 100,000 unsaturated updates | within 2 LSB | u 0.53 LSB of Q2.22, duty 0.50 LSB of Q0.16 | `make test` (`comp`) |
+| IMON strobe to the end of a pulse over the limit | at most 5 cycles, one truncation per over-limit strobe of the plant | 2 cycles, 7 of 7 on phase 7 | `make test` (`top_overload_*`, `top_imon_same_cycle`) |
 | Divider, exhaustive at 10 bits and 200,000 random full-width operands | q x d + r = a, r < d | no error | `make test` (`div_srt4`) |
-| Line coverage of `rtl/` after exclusions, whole test list | at least 90% | 99.7% (2580 of 2589) | `make coverage` |
-| Branch coverage of `rtl/` after exclusions | at least 90% | 99.0% (1145 of 1157) | `make coverage` |
-| Cover points of the test plan | every one hit | 75 of 75 | `make coverage` |
-| Synthesis at 2.78 ns, ASAP7 slow corner, by the tool's layout estimate | no negative slack | +10 ps, 77,845 cells, 14,095 registers, 11,118 um2 | `make synth` |
+| Deliberate one-line faults of the regulator units (M01 to M30, test bugs applied to copies) | each caught by its test or proved equivalent, at most two waived | 22 caught, 7 proved equivalent, 1 waived (M10) | `make mutants` |
+| Line coverage of the regulator's RTL after exclusions, whole test list | at least 90% | 99.6% (2616 of 2626) | `make coverage` |
+| Branch coverage of the regulator's RTL after exclusions | at least 90% | 98.9% (1141 of 1154) | `make coverage` |
+| Cover points of the test plan | every one hit | 76 of 76 | `make coverage` |
+| Synthesis at 2.78 ns, ASAP7 slow corner, by the tool's layout estimate | no negative slack | +1 ps, 78,341 cells, 14,343 registers, 11,235 um2 | `make synth` |
 
-### Layout
+### Layout of the regulator
 
-The whole block was laid out in one piece, with no reduction in size, from
-the release RTL. The figures below come from the routed layout, timed after
-extraction at both corners, and from the gate-level simulations. WC is the
-slow corner (SS, 0.63 V, 100 C) and BC the fast one (FF, 0.77 V, 25 C).
+The whole regulator was laid out in one piece, with no reduction in size,
+from the release 1.1 RTL. The figures below come from the routed layout, timed
+after extraction at both corners, and from the gate-level simulations. WC is
+the slow corner (SS, 0.63 V, 100 C) and BC the fast one (FF, 0.77 V, 25 C).
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Setup slack at 2.78 ns, WC | no negative slack | +9.7 ps | `make pnr` |
-| Hold slack, WC | no negative slack | +72.9 ps | `make pnr` |
-| Setup slack, BC | no negative slack | +706.3 ps | `make pnr` |
-| Hold slack, BC | no negative slack | +8.8 ps | `make pnr` |
-| Cells after layout | reported only | 96,672 logic cells (hold and clock buffers included), 95,756 tap and fill cells | `make pnr` |
-| Cell area, core and die | reported only | 12,761 um2 of cells, core 22,173 um2, die 23,443 um2 | `make pnr` |
-| Core utilization | reported only | 57.6% | `make pnr` |
-| Routing | no unrouted net, no router DRC violation | 102,964 signal nets, 0 unrouted, 0 violations | `make pnr` |
+| Setup slack at 2.78 ns, WC | no negative slack | +229.2 ps | `make pnr` |
+| Hold slack, WC | no negative slack | +50.2 ps | `make pnr` |
+| Setup slack, BC | no negative slack | +1003.6 ps | `make pnr` |
+| Hold slack, BC | no negative slack | +16.7 ps | `make pnr` |
+| Hold buffers inserted by the hold repair | reported only | 855 | `make pnr` |
+| Cells after layout | reported only | 83,110 logic cells (hold and clock buffers included), 96,469 tap and fill cells | `make pnr` |
+| Cell area, core and die | reported only | 11,700 um2 of cells, core 22,407 um2, die 23,685 um2 | `make pnr` |
+| Core utilization | reported only | 52.2% | `make pnr` |
+| Routing | no unrouted net, no router DRC violation | 89,483 signal nets, 0 unrouted, 0 violations | `make pnr` |
 | Slew, capacitance and fanout limits | no violation | 0 violations | `make pnr` |
 | Routed netlist against the RTL | proved equal | equivalent (exit 0) | `make pnr` |
-| `top_loop_fixed_1` on the synthesized netlist | passes | 540 checks passed | `make gls` |
-| Static accuracy on the synthesized netlist, `top_static_acc_1` (10.8 V, 5 to 240 A) | within 0.5 mV | -0.012 to +0.010 mV, 490 checks passed | `make gls` |
+| `top_loop_fixed_1` on the synthesized netlist | passes | 521 checks passed | `make gls` |
+| Static accuracy on the synthesized netlist, `top_static_acc_1` (10.8 V, 5 to 240 A) | within 0.5 mV | -0.011 to +0.005 mV, 488 checks passed | `make gls` |
 | Control outputs after reset from X, synthesized netlist | never unknown | 433 checks passed | `make gls` |
 
-The three gate-level tests also passed on the routed netlist
-(`make gls GLS_NETLIST=build/pnr/results/asap7/mrm_top/base/6_final.v`). The
-wall times below were measured in one run of `make pnr` on 8 cores shared
-with other jobs.
+The port delays are now counted from a virtual clock at the estimated tree
+insertion, and the hold uncertainty is 10 ps instead of the 50 ps of setup
+(Implementation, section 2). The hold buffers were counted by the same layout
+script for each constraint set on the release 1.0 RTL, and once more on the
+release 1.1 RTL.
+
+| Constraints | Hold buffers | WC setup | BC hold | Layout logic cells |
+|---|---|---|---|---|
+| Release 1.0: ideal port clock, 50 ps setup and hold uncertainty | 12,498 | +18.9 ps | +7.6 ps | 93,670 |
+| Virtual port clock at 190 ps, 50 ps hold uncertainty | 10,458 (4 hold violations left) | +212.5 ps | +8.7 ps | 91,763 |
+| Virtual port clock and 10 ps hold uncertainty | 840 | +300.7 ps | +18.0 ps | 82,109 |
+| The same on the release 1.1 RTL | 855 | +229.2 ps | +16.7 ps | 83,110 |
+
+Most of the 12,498 buffers were not on port paths. They padded about 7,400
+short register-to-register paths (an enable mux feeding back into its own
+flop, for example), because a 50 ps hold uncertainty exceeds the clock-to-Q
+and logic delay of such a path at the fast corner. The virtual port clock
+removed about 2,000 of them and the hold uncertainty the rest.
+
+The gate-level tests ran on the synthesized netlist. The wall times below were
+measured in one run of `make pnr` and `make gls` on 8 cores shared with other
+jobs.
 
 | Step | Wall time |
 |---|---|
-| Synthesis | 29 s |
-| Layout, floorplan to GDS | 268 s |
-| Equivalence proof of the routed netlist | 53 s |
-| Gate-level tests (`make gls`, after synthesis) | 55 s |
+| Synthesis | 20 s |
+| Layout, floorplan to GDS | 179 s |
+| Equivalence proof of the routed netlist | 70 s |
+| Gate-level tests (`make gls`, after synthesis) | 70 s |
+
+### DPC
+
+The DPC figures below were measured at the top level against its C model and
+plant, NS = 8 and NC = 16, with the settings that section 9 of the DPC Block
+Specification recommends (AVG_K 0x0A04, PL1 kp 8192 and ki 256, PL2 kp 4096
+and ki 8192). Every `dpc_*` top-level run compares `o_level`, `o_issue_en`
+and `o_irq` with the model in every cycle and every register read, and
+reported no mismatch.
+
+| Figure | Target | Measured | Target that measured it |
+|---|---|---|---|
+| Sensor sample at or below a threshold to level and to the first blocked cycle at level 256 | at most 3 clock edges | 3 and 3 edges (60 trials) | `make test` (`dpc_droop_latency`) |
+| First blocked cycle after a level change to L below 256, every L and cluster | within 768 / L cycles (DPC Block Specification, section 4.4) | at most 2.46 x 256 / L | `make test` (`dpc_unit_throttle`) |
+| Levels and enables against the C model, every cycle | bit exact | no mismatch in any `dpc_*` top-level run | `make test` (`dpc_*`) |
+| Cap update against the C model, every update | bit exact | no mismatch; every commit of `dpc_dp3` (4,602) read back and compared | `make test` (`dpc_*`, `dpc_unit_cap`) |
+| Enabled count of a cluster over any 256 cycles at a constant level | exactly 256 - L | exact in every window (port assertion in every run) | `make test` (`dpc_*`) |
+| Enabled clusters in a cycle at one common level | within one of NC x (256 - L) / 256 | worst deviation 0.938 | `make test` (`dpc_dp1`) |
+| Disable while every cluster is at 256, and while capped | levels drain through hold and release | 256 to 0 in 10 steps of 20 cycles after the hold, droop during the drain throttles | `make test` (`dpc_drain`) |
+| Release of the applied level | never faster than RELEASE_STEP per RELEASE_INTERVAL, never below the target | no violation (port assertion in every run) | `make test` (`dpc_*`) |
+| Long average, offered load 30% over PL1 (138.7 W against 106.7 W), after 5 long time constants | within 1% of PL1 | +0.002% | `make test` (`dpc_pl1`) |
+| Short average, burst 50% over PL2 (39.9 W to 138.7 W, PL2 92.5 W), after 3 short time constants | over PL2 by no more than 2% | +0.44% | `make test` (`dpc_pl2`) |
+| The same targets with 1, 4 and 16 clusters in class 0 and with an empty class, one coefficient set | as above | PL1 within 0.002%, PL2 at most 0.68% over | `make test` (`dpc_dp4`) |
+| First-droop minimum of an all-cluster burst from idle, without and with the droop path | reported only | 0.7228 V both, 32.9 mV below the loaded level | `make test` (`dpc_first_droop`) |
+| Synthesis at 2.78 ns, ASAP7 slow corner, by the tool's layout estimate | no negative slack | +44 ps, 33,934 cells, 6,165 registers, 4,584 um2 | `make synth-dpc` |
+| Line coverage of the DPC's RTL and the shared wrappers, whole test list | printed, gated at 90% from the DPC's closure | 99.9% (926 of 927) | `make coverage` |
+| Branch coverage of the same | as above | 99.2% (371 of 374) | `make coverage` |
+| Cover points of the DPC Test Plan | every one hit | 9 of 9 | `make coverage` |
+| Deliberate one-line faults of the DPC units (M31 to M60, test bugs applied to copies) | each caught by its test or proved equivalent, at most two waived | 22 caught, 8 proved equivalent, none waived | `make mutants` |
+
+The first droop of a load step with no rise time reaches its minimum one
+plant step (2.8 ns) after the step, a quarter period of the 100 MHz die
+resonance, before any response of three clock edges can act. The droop path
+acts on the later part of the ring and on slower load ramps. The synthesis
+figure is an estimate: the DPC has not been laid out. Its latest path runs
+from `i_rst_n` through the reset gating of the bus slave to the AXI ready
+outputs, inside the port budgets.
 
 ## Known issues
 
 The tests that fail on the present design are listed in
 `dv/tests/cases/known_issues.txt`. They run in every `make test` and are
 reported, but do not fail it. None of them is a data corruption: the
-bit-exact comparison with the reference model holds in every one of them.
-One is a hang of the closed ramp at no load, and every other one is a figure
-of the plant that misses its limit.
+bit-exact comparison with the reference model holds in every one of them,
+and each is a figure of the plant that misses its limit. The items below
+also list weaknesses that no failing test line shows.
+
+### Regulator
 
 | Item | Reason |
 |---|---|
-| Start-up with one and two phases | 29 of the 96 one- and two-phase starts miss a limit. With skipping off at 400 kHz, the output is up to 13.3 mV from its target after diode emulation is released. One phase at 400 kHz and 30 A settles slowly, with mean errors down to -6.7 mV in the 200 us window. At 1 MHz from 0 V, minimum pulses into a near-zero output ratchet the phase current to 62.3 to 63.2 A, past the 60 A limit of the test, and at 30 A with skipping on the overcurrent cause stops the rail. In skip mode at 400 kHz and 5 A per phase, the output rule holds the output near SKIP_MARGIN above its target while the integrator winds down, with mean errors of +0.51 to +0.77 mV (`top_startup_1ph_*`, `top_startup_2ph_*`). Every 8-phase start passes. |
-| Closed ramp at no load | With no load the closed ramp can end 1.4 to 2.2 mV over its target (Vout 0.7514 and 0.7522 V). SKIP_MARGIN (128, two ADC codes) then skips every pulse, nothing discharges the output, and the last closed-ramp update never sees e at or above END_E_MIN (-64), so the loop stays in SS_CLOSED (`top_random_4`, `top_edge_f_400khz`). With SKIP_MARGIN at 64 the seed of `top_random_4` closes after 103.8 us. |
-| Light load in skip mode | At 0.5 A on two phases and 0.3 A on one, below the 5 A range of the static accuracy target, the output settles to +0.99 mV and +1.10 mV in the test's window (`top_light_skip_1`, `top_light_skip_2`). After the load falls from 5 A per phase, the output rule holds the output near SKIP_MARGIN above its target while the integrator winds down to the duty of discontinuous conduction, which it has not reached when the window ends. |
-| Bank change while the error moves | `top_bank_steady_error` finds the error spanning 287 LSB before its change, over its own 256 LSB bound, while the loop tracks a 10 A/us ramp. `top_bank_switch_2`, which now runs its own seed, sees a 632 LSB mean duty shift when the count goes from 8 to 6 phases. |
-| Overcurrent strobe count | `top_imon_same_cycle` needs 10 over-limit strobes on phase 7 with its limit at its own average, and sees 9. The count follows the noise of the slot bias correction. `top_imon_same_cycle_2` sets the limit 1 A below the average and passes (11 strobes, 2 cycles latency). |
-| Unhinted step from skip mode | A 167.6 A step at 19 A/us from light load in skip mode, with the fast path off, undershoots past UV, because the integrator sits at the operating point of diode emulation (`top_random_11`). |
-| Fast path after a load release | With both triggers on, or with the slope trigger at 1 MHz, the fast path re-enters after a 240 A to 120 A release and holds the output low (`top_edge_c_1mhz`, `top_edge_e_1mhz`). With BAL_KI at its upper edge and BAL_LIM 32 the trims vary by 23 LSB rms at 400 kHz, over the test's bound (`top_edge_c_400khz`). The Block Specification, section 5.9, recommends one trigger at a time. |
-| Hold buffers at the ports | Clock tree synthesis adds about 10,700 hold buffers. The 50 ps minimum input delay is counted from the ideal clock at the port, while the tree inserts 180 to 210 ps, so paths from the inputs are padded (`i_rst_n` reaches every register). A minimum input delay that includes the insertion delay of the source clock would remove most of them. |
+| Start-up with one and two phases | 23 of the 96 one- and two-phase starts miss a limit, after three revisions of the soft start and the light-load pulse rules (release 1.0: 36). With skipping off at 400 kHz the output is up to 13.3 mV from its target after diode emulation is released. One phase at 400 kHz and 30 A settles slowly, with mean errors down to -6.8 mV in the 200 us window, and five one-phase starts from 0 V do not settle in it. At 1 MHz from 0 V one phase still reaches 62.3 to 63.2 A in the open ramp, past the 60 A limit of the test, so the short-pulse carry did not remove this peak, and at 30 A with skipping on the overcurrent cause stops the rail. Two phases from 0 V, skipping off, 5 A, 10.8 V (start 4) settle to a mean error of 0.56 mV (`top_startup_1ph_*`, `top_startup_2ph_*`). |
+| Output-rule bias in skip mode | The output rule of diode emulation biases the regulated output in skip mode. At 8 phases, 400 kHz and 5 A per phase the ripple and the error ADC's noise read one code high on about a quarter of the samples, the rule skips those pulses, and the integrator makes them up with wider ones, so the mean sits 0.53 to 0.75 mV low over the 200 us window (`top_startup_8ph_0v0`, `top_startup_8ph_0v9`, which passed at release 1.0). At 0.5 A on two phases and 0.3 A on one, below the 5 A range of the static accuracy target, the rule holds the output near SKIP_MARGIN above target while the integrator winds down, and the output settles to +0.58 mV and +0.66 mV (`top_light_skip_1`, which passed at release 1.0, and `top_light_skip_2`). A SKIP_MARGIN of two codes removes the 8-phase bias but makes the light-load bias larger, and leaves the band below. A rule confined to the closed ramp was reviewed and not adopted (Design Review, LR5 and LR6). |
+| SKIP_MARGIN above one code | With SKIP_MARGIN above 64 the output can sit between one code and the margin above its target, where the output rule does not skip and the closed ramp, which ends only within one code, does not end. At no load soft start then holds until SS_TIMEOUT. This was seen with 128 in `top_random_4` and `top_edge_f_400khz`, which pass at the reset value of 64 (Block Specification, section 5.5). |
+| Fast path after a load release | The slope trigger no longer cycles after a release (`top_edge_e_1mhz` and `top_edge_c_400khz` pass), but the level trigger, which stays armed, still enters. At 1 MHz with the load line off the integrator winds down while the duty sits under the MIN_ON floor, the output comes back 20.1 to 20.6 mV low about 12 us after a 240 to 120 A release, the level trigger enters on that real undershoot, and its FP_MAX_ON pulse trips OV at 0.853 to 0.856 V (`top_edge_c_1mhz`, `top_fp_release_1mhz_ll0_*`, `top_fp_step_1mhz_ll0`). At 400 kHz the 240 to 40 A release rings and the level trigger enters 46 times, and the following step enters 8 to 11 samples late. With the load line on, the setpoint rises with the sensed current faster than the output after a release, the level trigger enters 37 to 47 times, and the step enters 20 to 32 samples late (`top_fp_release_*_ll1_*`). The fixes not yet built are a freeze of the integrator below the MIN_ON floor, a level trigger held off until the slope trigger re-arms after a release, and a slew-limited droop term. The release tests set OV_TH above the plant's own release overshoot (up to 147 mV at 1 MHz for 240 to 40 A, from the phases' MIN_ON floor), which the Test Plan derives. |
+| Phase current at a shed with the balance loop off | A phase in RAMP_OUT lowers only its weight in the sharing quotient. With the balance loop off its current does not ramp, and it collapses when the phase goes TRI (12.5 A per phase at 100 A on 8 phases in `top_bank_switch_2`), which the loop then has to absorb. The 8-period current ramp of the requirements holds only with the balance loop on. |
+| Balance edge lines outside the revised range | Section 8.7 of the Block Specification now ends BAL_KP at 832, from the derived gain margin. `top_edge_b_*`, `top_edge_c_*` and `top_edge_e_*` still run BAL_KP 1024 as probes beyond that range. Their trim-variation check (BAL_LIM / sqrt(2) rms over 40 updates at 400 kHz) is weak and cannot tell noise from oscillation at BAL_LIM 32. |
 | Gate-level tests check the ports only | Under GATE_LEVEL the checker, the cover points and the latency and compensator comparisons are left out, so the netlist runs check Vout, settling, the status and telemetry reads and the fault causes. |
-| Branches not reached | 12 branches of `rtl/` are never hit and are not excluded, among them the saturation of the 32-bit phase timers after 11.9 s. Runs of known issues are left out of the coverage data. |
+| Mutant M10 waived | Its equivalence proof ran past its time limit on a loaded machine since the short-pulse carry joined the DPWM channel, so it is waived with that reason (`dv/mutants/waivers.txt`). |
 | Soft-start timeout at the top level | No top-level test reaches SS_TIMEOUT. The compensator and protection benches and the formal proof of the causes cover it. |
+| Branches not reached | 13 branches of the regulator's RTL are never hit and are not excluded, among them the saturation of the 32-bit phase timers after 11.9 s. In the DPC the saturation branches of two counters that only the assertions of the throttle read are not reached, nor the table entry of the reciprocal of 1, although `dpc_dp4` runs classes of one cluster. Why the class split never asks for that entry was not examined. Runs of known issues are left out of the coverage data. |
 
+### DPC
+
+| Item | Reason |
+|---|---|
+| First droop of an instant load step | The first droop of a load step with no rise time reaches its minimum 2.8 ns after the step, before any three-edge response. `dpc_first_droop` measures 0.7228 V with and without the droop path. No test yet measures a load ramp, where the droop path acts. |
+| Layout | The DPC has been synthesized and timed (+44 ps at 2.78 ns by the synthesis estimate) but not laid out, proved equal after layout or simulated at gate level. |
+| Sizes under test | The top-level testbench runs at NS = 8 and NC = 16 only. The register-file and throttle benches also run at smaller sizes. |
+| Coverage gate | The DPC's line and branch coverage is measured and printed by `make coverage` but not yet gated at 90%. |
+| Testbench clock | The regulator's bench had a race at time zero under Verilator (a falling clock edge before reset), now fixed. The DPC benches start their clocks the same way, and no such race has been seen in them, but they were not changed. |
 ## Release
 
-This is release 1.0 of Marmolada-VRM. Every feature of the requirements is
-built. The known issues above are listed with their measured values. All but
-the closed ramp at no load are figures that miss their limits in the plant
-model. `make pnr`, `make equiv` and `make gls` were run on the release RTL
-and are not part of CI.
+The regulator is at release 1.1. Every feature of the requirements is built.
+This release adds the light-load pulse rules of diode emulation, the slope
+trigger armed on a settled error, the bank-pair check of the compensator, the
+revised balance range, port delays referenced to the clock tree and a hold
+uncertainty of its own. The targets it misses are the known issues above,
+each with its measured figure. `make pnr`, `make equiv` and `make gls` were
+run on the release 1.1 RTL and are not part of CI.
+
+The DPC is built complete: every unit and feature of its specification is in
+RTL, wired into `mrm_dpc_top` and tested there against its C model and plant.
+Its closure, the coverage gate and the layout, is still to come.
