@@ -286,8 +286,8 @@ Branches                        371 of 374      99.2%
 Cover points                    9 of 9          100.0%
 ==============================  ==============  =======
 
-The line and branch not reached are the table entry of the reciprocal of 1 in
-``mrm_dpc_pkg`` (``dpc_dp4`` runs classes of one cluster, and why the split
+The line and the three branches not reached are the table entry of the
+reciprocal of 1 in ``mrm_dpc_pkg`` (``dpc_dp4`` runs classes of one cluster, and why the split
 never asks for that entry was not examined) and the saturation branches of
 two throttle counters that only its assertions read (``quiet_r`` and
 ``since_step_r``, lines 266 and 271), which 70,000 cycles at level 256 did
