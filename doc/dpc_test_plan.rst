@@ -20,9 +20,10 @@ The testbench is built from the parts below.
 ==========================  ===================================================
 Part                        Function
 ==========================  ===================================================
-``mrm_dpc_axil_master``     AXI4-Lite master. Valid delays and ready
-                            back-pressure are drawn from the seed, and a reset
-                            ends a transfer in flight
+``mrm_axil_master``         AXI4-Lite master of both benches. Valid delays
+                            and ready back-pressure are drawn from the bus
+                            stream of the seed, and a reset ends a transfer in
+                            flight
 ``mrm_dpc_drivers``         Sensor, telemetry and alert drivers. Each source
                             follows the C plant or holds the values of a test,
                             and the plant steps every cycle with the real issue

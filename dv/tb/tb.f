@@ -1,6 +1,7 @@
 dv/tb/mrm_dpi_pkg.sv
+dv/bench/mrm_bench_pkg.sv
 dv/tb/mrm_tb_pkg.sv
-dv/tb/mrm_axil_master.sv
+dv/bench/mrm_axil_master.sv
 dv/tb/mrm_sense_checker.sv
 dv/tb/mrm_dpwm_checker.sv
 dv/tb/mrm_top_checker.sv

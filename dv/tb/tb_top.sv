@@ -8,6 +8,8 @@ module tb;
   import mrm_reg_pkg::*;
   import mrm_dpi_pkg::*;
   import mrm_tb_pkg::*;
+  import mrm_bench_pkg::read_seed;
+  import mrm_bench_pkg::end_run;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and cycle count
@@ -250,9 +252,7 @@ module tb;
     finished = 1;
     $display("test %s seed %0d: %0d cycles (%.1f us)", test_name, seed, cycle,
              real'(cycle) / 360.0);
-    $display("%0d passed, %0d failed", pass_count, fail_count);
-    if (fail_count != 0 || pass_count == 0) $fatal(1, "test %s failed", test_name);
-    $finish;
+    end_run(test_name);
   endtask
 
   always @(posedge i_clk) begin
@@ -266,10 +266,7 @@ module tb;
     longint budget_us;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "regs";
     budget = default_budget(test_name);
-    if (!$value$plusargs("SEED=%d", seed)) begin
-      check(0, "no +SEED given, the run has no seed to repeat");
-      finish_test();
-    end
+    if (!read_seed(seed)) finish_test();
     if ($value$plusargs("BUDGET_US=%d", budget_us)) budget = budget_us * 360;
     seed_random(seed);
     mrm_plant_init(seed);

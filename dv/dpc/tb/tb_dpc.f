@@ -1,6 +1,7 @@
 dv/dpc/tb/mrm_dpc_dpi_pkg.sv
+dv/bench/mrm_bench_pkg.sv
 dv/dpc/tb/mrm_dpc_tb_pkg.sv
-dv/dpc/tb/mrm_dpc_axil_master.sv
+dv/bench/mrm_axil_master.sv
 dv/dpc/tb/mrm_dpc_drivers.sv
 dv/dpc/tb/mrm_dpc_model_checker.sv
 dv/dpc/tb/mrm_dpc_port_checker.sv

@@ -9,6 +9,8 @@ module tb_dpc;
   import mrm_dpc_reg_pkg::*;
   import mrm_dpc_dpi_pkg::*;
   import mrm_dpc_tb_pkg::*;
+  import mrm_bench_pkg::read_seed;
+  import mrm_bench_pkg::end_run;
 
   localparam int NS = NS_MAX;
   localparam int NC = NC_MAX;
@@ -161,7 +163,10 @@ module tb_dpc;
   // ---------------------------------------------------------------------------
   // Bus master, drivers and tests
   // ---------------------------------------------------------------------------
-  mrm_dpc_axil_master u_axi (
+  mrm_axil_master #(
+      .BUS_STREAM    (STREAM_BUS),
+      .ABORT_ON_RESET(1'b1)
+  ) u_axi (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .o_awvalid(i_axil_awvalid),
@@ -267,9 +272,7 @@ module tb_dpc;
     finished = 1;
     u_model.report(test_name);
     $display("test %s seed %0d: %0d cycles", test_name, seed, cycle);
-    $display("%0d passed, %0d failed", pass_count, fail_count);
-    if (fail_count != 0 || pass_count == 0) $fatal(1, "test %s failed", test_name);
-    $finish;
+    end_run(test_name);
   endtask
 
   always @(posedge i_clk) begin
@@ -282,10 +285,7 @@ module tb_dpc;
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "none";
     budget = default_budget(test_name);
-    if (!$value$plusargs("SEED=%d", seed)) begin
-      check(0, "no +SEED given, the run has no seed to repeat");
-      finish_test();
-    end
+    if (!read_seed(seed)) finish_test();
     seed_random(seed);
     dpc_ref_reset(NS, NC);
     dpc_plant_init(NS, NC, seed);
