@@ -82,9 +82,12 @@ build_one() {
   [[ " $no_inline_tops " == *" $top "* ]] && options=(-Wno-IMPURE -fno-inline-funcs)
   rm -f "$build/$id/ok"
   mkdir -p "$build/$id"
+  # The code that runs once (construction, initial values, coverage set-up)
+  # stays unoptimized, as in Verilator's default, because it holds a third of
+  # the C++ and takes longer to optimize than to run
   if verilator --binary --timing --assert -j "$threads" -Wno-fatal -Wno-lint -Wno-style \
     "${options[@]}" -O2 --x-assign unique --x-initial unique \
-    --coverage-line --coverage-user -CFLAGS "-O2" --Mdir "$build/$id/obj" \
+    --coverage-line --coverage-user -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" --Mdir "$build/$id/obj" \
     --top-module "$top" -o sim "$build/coverage.vlt" "${args[@]}" \
     > "$build/$id/compile.log" 2>&1; then
     touch "$build/$id/ok"
