@@ -10,6 +10,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 list=${1:-$root/dv/tests/cases/tests.txt}
 pattern=${2:-.}
 known=$root/dv/tests/cases/known_issues.txt
+times=$root/dv/tests/cases/times.txt
 build=${BUILD_DIR:-$root/build/test}
 jobs=${JOBS:-$(nproc)}
 sim=${SIM_RUN:-$root/tools/sim.sh}
@@ -53,8 +54,18 @@ run_one() {
 export -f run_one
 export build sim
 
-# The pattern is matched against the test name alone
+# The pattern is matched against the test name alone. The longest lines of the
+# last whole run start first, and a line without a figure before them.
 grep -vE '^\s*(#|$)' "$list" | awk -v pattern="$pattern" '$1 ~ pattern' |
+  awk -v times="$times" '
+    BEGIN {
+      while ((getline row < times) > 0) {
+        split(row, word)
+        if (word[1] !~ /^#/ && word[2] ~ /^[0-9]+$/) seconds[word[1]] = word[2]
+      }
+    }
+    { printf "%d\t%d\t%s\n", ($1 in seconds) ? seconds[$1] : 1000000, NR, $0 }' |
+  sort -t $'\t' -k1,1nr -k2,2n | cut -f 3- |
   xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$build/results.txt"
 
 pass=$(grep -c '^PASS' "$build/results.txt")

@@ -155,7 +155,13 @@ run_one() {
 # -----------------------------------------------------------------------------
 # Scheduler, at most JOBS builds and runs at once
 # -----------------------------------------------------------------------------
+# Figures of this build folder's last run, else those of the committed table
 declare -A last_time=()
+if [[ -f $root/dv/tests/cases/times.txt ]]; then
+  while read -r name _ seconds; do
+    [[ $name != \#* && $seconds =~ ^[0-9]+$ ]] && last_time[$name]=$seconds
+  done < "$root/dv/tests/cases/times.txt"
+fi
 if [[ -f $build/times.txt ]]; then
   while read -r name seconds; do
     last_time[$name]=$seconds
