@@ -15,9 +15,9 @@ LIST = ROOT / "dv/tests/cases/tests.txt"
 TABLE = ROOT / "dv/tests/cases/times.txt"
 
 HEADER = """\
-# Wall seconds of each line of tests.txt in the last whole run, written by
-# dv/tests/times.py from the results of make test and make test-verilator.
-# The runners start the longest lines first. Regenerate after a whole run.
+# Wall seconds of each line of tests.txt, written by dv/tests/times.py from
+# the results of make test and make test-verilator or make coverage. The
+# runners start the longest lines first, and a line marked - before them.
 # name                          simulator  verilator
 """
 
