@@ -2,17 +2,18 @@
 # =============================================================================
 # equiv.sh : prove a netlist equal to the RTL with eqcheck
 # =============================================================================
-# usage: tools/equiv.sh WORK_DIR NETLIST STAGES_DIR RTL_LIST LIBERTY...
+# usage: tools/equiv.sh TOP WORK_DIR NETLIST STAGES_DIR RTL_LIST LIBERTY...
 # eqcheck refuses inputs in its working folder and paths through links, so
 # the inputs are copied one folder below the real working folder. Only exit 0
 # of eqcheck passes; 1 is a difference and 2 is no answer.
 set -euo pipefail
 
-work=$1
-netlist=$2
-stages=$3
-rtl_list=$4
-shift 4
+top=$1
+work=$2
+netlist=$3
+stages=$4
+rtl_list=$5
+shift 5
 libs=("$@")
 
 [[ -f $netlist ]] || { echo "no netlist: $netlist"; exit 1; }
@@ -29,7 +30,7 @@ lib_options=()
 for lib in "${libs[@]}"; do
   lib_options+=(--lib "$lib")
 done
-gatesyn ref --top mrm_top "${lib_options[@]}" --findings "$work/in/ref.findings" \
+gatesyn ref --top "$top" "${lib_options[@]}" --findings "$work/in/ref.findings" \
   -o "$work/in/ref.v" -f "$rtl_list" > "$work/ref.log" 2>&1 ||
   { cat "$work/ref.log"; exit 1; }
 
@@ -39,8 +40,8 @@ cat > "$work/job.yaml" << JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: 'mrm_top'
-verilog_design2_top: 'mrm_top'
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
 liberty_files: [${lib_list%, }]
 mode: replace
 golden_x: free

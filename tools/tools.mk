@@ -37,25 +37,30 @@ SYNTH_DPC_CMD  = gatesyn --top mrm_dpc_top $(addprefix --lib ,$(ASAP7_WC_LIBS)) 
                  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
                  --dont-use 'SDF*' --dont-use 'ICG*' \
                  --sdc $(DPC_SYN_SDC) --same-polarity --threads $(NPROC) \
-                 --stat $(SYNTH_DPC_DIR)/cells.txt \
+                 --stat $(SYNTH_DPC_DIR)/cells.txt --stages $(SYNTH_DPC_DIR)/stages \
                  -o $(SYNTH_DPC_DIR)/mrm_dpc_top.v -f $(DPC_RTL_F)
 
 # ---------------------------------------------------------------------------
 # Layout: the stock ASAP7 flow on the synthesized netlist
 # ---------------------------------------------------------------------------
-PNR_CMD        = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-                 DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
-                 WORK_HOME=$(abspath $(PNR_DIR)) \
-                 SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR)/mrm_top.v) \
+PNR_FLOW       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+                 DESIGN_CONFIG=$(abspath $(1)) \
+                 WORK_HOME=$(abspath $(2)) \
+                 SYNTH_NETLIST_FILES=$(abspath $(3)) \
                  OPENROAD_EXE=$(shell command -v laypnr) \
                  YOSYS_EXE=$(shell command -v yosys) \
-                 NUM_CORES=$(NPROC) finish
+                 NUM_CORES=$(NUM_CORES) finish
+
+PNR_CMD        = $(call PNR_FLOW,$(PNR_CONFIG),$(PNR_DIR),$(SYNTH_DIR)/mrm_top.v)
+PNR_DPC_CMD    = $(call PNR_FLOW,$(DPC_PNR_CONFIG),$(PNR_DPC_DIR),$(SYNTH_DPC_DIR)/mrm_dpc_top.v)
 
 # ---------------------------------------------------------------------------
 # Equivalence of the routed netlist and the RTL
 # ---------------------------------------------------------------------------
-EQUIV_CMD      = tools/equiv.sh $(EQUIV_DIR) $(PNR_RESULTS)/6_final.v \
+EQUIV_CMD      = tools/equiv.sh mrm_top $(EQUIV_DIR) $(PNR_RESULTS)/6_final.v \
                  $(SYNTH_DIR)/stages $(RTL_F) $(ASAP7_WC_LIBS)
+EQUIV_DPC_CMD  = tools/equiv.sh mrm_dpc_top $(EQUIV_DPC_DIR) $(PNR_DPC_RESULTS)/6_final.v \
+                 $(SYNTH_DPC_DIR)/stages $(DPC_RTL_F) $(ASAP7_WC_LIBS)
 
 # ---------------------------------------------------------------------------
 # Presence of the team tools
