@@ -2,23 +2,33 @@
 # Makefile : lint, test, synthesis and layout of Marmolada-VRM
 # =============================================================================
 
-RTL_F       := rtl/mrm.f
-DPC_RTL_F   := rtl/mrm_dpc.f
-SYN_SDC     := syn/mrm_top.sdc
-DPC_SYN_SDC := syn/mrm_dpc_top.sdc
-PNR_CONFIG  := syn/config.mk
-BUILD       := build
-SYNTH_DIR   := $(BUILD)/synth
-SYNTH_DPC_DIR := $(BUILD)/synth_dpc
-PNR_DIR     := $(BUILD)/pnr
-PNR_RESULTS := $(PNR_DIR)/results/asap7/mrm_top/base
-PNR_REPORTS := $(PNR_DIR)/reports/asap7/mrm_top/base
-EQUIV_DIR   := $(BUILD)/equiv
-GLS_DIR     := $(BUILD)/gls
-GLS_NETLIST ?= $(SYNTH_DIR)/mrm_top.v
-WALL_TIME   := $(BUILD)/wall_time
-NPROC       := $(shell nproc)
-TESTS       ?= .
+RTL_F           := rtl/mrm.f
+DPC_RTL_F       := rtl/mrm_dpc.f
+SYN_SDC         := syn/mrm_top.sdc
+DPC_SYN_SDC     := syn/mrm_dpc_top.sdc
+PNR_CONFIG      := syn/config.mk
+DPC_PNR_CONFIG  := syn/config_dpc.mk
+BUILD           := build
+SYNTH_DIR       := $(BUILD)/synth
+SYNTH_DPC_DIR   := $(BUILD)/synth_dpc
+PNR_DIR         := $(BUILD)/pnr
+PNR_RESULTS     := $(PNR_DIR)/results/asap7/mrm_top/base
+PNR_REPORTS     := $(PNR_DIR)/reports/asap7/mrm_top/base
+PNR_DPC_DIR     := $(BUILD)/pnr_dpc
+PNR_DPC_RESULTS := $(PNR_DPC_DIR)/results/asap7/mrm_dpc_top/base
+PNR_DPC_REPORTS := $(PNR_DPC_DIR)/reports/asap7/mrm_dpc_top/base
+EQUIV_DIR       := $(BUILD)/equiv
+EQUIV_DPC_DIR   := $(BUILD)/equiv_dpc
+GLS_DIR         := $(BUILD)/gls
+GLS_DPC_DIR     := $(BUILD)/gls_dpc
+GLS_NETLIST     ?= $(SYNTH_DIR)/mrm_top.v
+GLS_DPC_NETLIST ?= $(SYNTH_DPC_DIR)/mrm_dpc_top.v
+WALL_TIME       := $(BUILD)/wall_time
+TESTS           ?= .
+
+# Threads of synthesis and layout, lowered on a shared machine
+NPROC           ?= $(shell nproc)
+NUM_CORES       ?= $(NPROC)
 
 # A failing command in a pipe fails its recipe
 SHELL       := /bin/bash
@@ -29,7 +39,8 @@ timed = mkdir -p $(WALL_TIME) && /usr/bin/time -f '$(1) %e s' -o $(WALL_TIME)/$(
 
 include tools/tools.mk
 
-.PHONY: all lint test test-verilator coverage elab synth synth-dpc pnr equiv gls mutants formal clean
+.PHONY: all lint test test-verilator coverage elab synth synth-dpc pnr pnr-dpc equiv equiv-dpc gls \
+        gls-dpc mutants formal clean
 
 all: lint test elab
 
@@ -101,8 +112,20 @@ pnr: synth
 	@cat $(addprefix $(WALL_TIME)/,synth.txt layout.txt equivalence.txt)
 	python3 syn/check_layout.py $(PNR_REPORTS)
 
+pnr-dpc: synth-dpc
+	rm -rf $(PNR_DPC_DIR)
+	mkdir -p $(PNR_DPC_DIR)
+	$(call timed,layout-dpc) $(PNR_DPC_CMD) > $(PNR_DPC_DIR)/flow.log 2>&1 || \
+	  { tail -n 40 $(PNR_DPC_DIR)/flow.log; exit 1; }
+	$(MAKE) --no-print-directory equiv-dpc
+	@cat $(addprefix $(WALL_TIME)/,synth-dpc.txt layout-dpc.txt equivalence-dpc.txt)
+	python3 syn/check_layout.py $(PNR_DPC_REPORTS)
+
 equiv:
 	$(call timed,equivalence) $(EQUIV_CMD)
+
+equiv-dpc:
+	$(call timed,equivalence-dpc) $(EQUIV_DPC_CMD)
 
 # ---------------------------------------------------------------------------
 # Gate-level tests of the synthesized netlist
@@ -111,6 +134,11 @@ gls: synth
 	$(call timed,gate-level) env SIM_RUN=$(SIM_RUN) BUILD_DIR=$(CURDIR)/$(GLS_DIR) \
 	  dv/gls/run.sh $(GLS_NETLIST)
 	@cat $(WALL_TIME)/gate-level.txt
+
+gls-dpc: synth-dpc
+	$(call timed,gate-level-dpc) env SIM_RUN=$(SIM_RUN) BUILD_DIR=$(CURDIR)/$(GLS_DPC_DIR) \
+	  dv/gls/run.sh --dpc $(GLS_DPC_NETLIST)
+	@cat $(WALL_TIME)/gate-level-dpc.txt
 
 clean:
 	rm -rf $(BUILD)

@@ -5,6 +5,9 @@
 """Read the layout reports, print the figures and fail on any fault.
 
 usage: syn/check_layout.py REPORTS_DIR
+
+The flow writes its reports to reports/PLATFORM/DESIGN/VARIANT, so the block
+is named by the folder above REPORTS_DIR.
 """
 
 import re
@@ -133,9 +136,10 @@ def parse_finish(path):
 
 def main():
     if len(sys.argv) != 2:
-        print(__doc__.strip().splitlines()[-1])
+        print(next(line for line in __doc__.splitlines() if line.startswith("usage:")))
         return 2
     reports = Path(sys.argv[1])
+    design = reports.resolve().parent.name
     try:
         figures = parse_figures(reports / "6_figures.rpt")
         drc = count_drc(reports / "5_route_drc.rpt")
@@ -147,7 +151,7 @@ def main():
     timing = figures["timing"]
     area = figures["area"]
     wiring = figures["wiring"]
-    print("Layout of mrm_top")
+    print(f"Layout of {design}")
     print(f"  cells                  {area['logic_cells']:.0f} logic, "
           f"{area['physical_cells']:.0f} tap and fill")
     print(f"  hold buffers           {area['hold_buffers']:.0f}")
