@@ -59,6 +59,41 @@ module tb_dpc;
   level_t [NC-1:0] o_level;
   logic            o_irq;
 
+  // The netlist is built at NS_MAX and NC_MAX and has no parameters
+`ifdef GATE_LEVEL
+  mrm_dpc_top u_dut (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_axil_awvalid(i_axil_awvalid),
+      .o_axil_awready(o_axil_awready),
+      .i_axil_awaddr (i_axil_awaddr),
+      .i_axil_awprot (i_axil_awprot),
+      .i_axil_wvalid (i_axil_wvalid),
+      .o_axil_wready (o_axil_wready),
+      .i_axil_wdata  (i_axil_wdata),
+      .i_axil_wstrb  (i_axil_wstrb),
+      .o_axil_bvalid (o_axil_bvalid),
+      .i_axil_bready (i_axil_bready),
+      .o_axil_bresp  (o_axil_bresp),
+      .i_axil_arvalid(i_axil_arvalid),
+      .o_axil_arready(o_axil_arready),
+      .i_axil_araddr (i_axil_araddr),
+      .i_axil_arprot (i_axil_arprot),
+      .o_axil_rvalid (o_axil_rvalid),
+      .i_axil_rready (i_axil_rready),
+      .o_axil_rdata  (o_axil_rdata),
+      .o_axil_rresp  (o_axil_rresp),
+      .i_sns_valid   (i_sns_valid),
+      .i_sns_code    (i_sns_code),
+      .i_tlm_valid   (i_tlm_valid),
+      .i_tlm_volt    (i_tlm_volt),
+      .i_tlm_curr    (i_tlm_curr),
+      .i_alert       (i_alert),
+      .o_issue_en    (o_issue_en),
+      .o_level       (o_level),
+      .o_irq         (o_irq)
+  );
+`else
   mrm_dpc_top #(
       .NS(NS),
       .NC(NC)
@@ -94,6 +129,7 @@ module tb_dpc;
       .o_level       (o_level),
       .o_irq         (o_irq)
   );
+`endif
 
   // ---------------------------------------------------------------------------
   // Checkers
