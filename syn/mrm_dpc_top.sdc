@@ -11,8 +11,8 @@ create_clock -name clk -period $clock_period [get_ports i_clk]
 
 # Hold checks launch and capture on one edge, so the period jitter in the
 # setup figure does not apply to them, and the routed tree carries its own
-# skew. A 50 ps hold uncertainty padded about 7,400 short register paths at
-# the fast corner.
+# skew. In the regulator's layout a 50 ps hold uncertainty padded about 7,400
+# short register paths at the fast corner.
 set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold  10 [get_clocks clk]
 
@@ -22,7 +22,9 @@ set_clock_latency $tree_latency [get_clocks clk]
 
 # Port delays are referenced to a virtual clock that arrives as late as the
 # estimated clock tree insertion, so that port paths see the same clock
-# arrival as register paths and are not padded for hold.
+# arrival as register paths and are not padded for hold. The latency is a
+# source latency because a virtual clock's network latency is dropped once
+# the tree is built.
 create_clock -name port_clk -period $clock_period
 set_clock_latency -source $tree_latency [get_clocks port_clk]
 set_clock_uncertainty -setup 50 [get_clocks port_clk]
