@@ -15,7 +15,9 @@ whole, with no hierarchy kept, by the stock OpenROAD flow scripts for ASAP7.
 One clock of 360 MHz (2.78 ns) serves every register. The routed netlist is
 proved equal to the RTL, and the synthesized netlist is simulated against the
 C plant. ``make pnr`` runs synthesis, layout, the proof and the check of the
-layout reports in that order, and ``make gls`` runs the gate-level tests.
+layout reports in that order, and ``make gls`` runs the gate-level tests. The
+DPC is taken through the same steps by ``make pnr-dpc`` and ``make gls-dpc``
+(section 8).
 
 2 Constraints
 =============
@@ -52,8 +54,8 @@ gives the hold buffer counts before and after. The power-stage status inputs are
 asynchronous and enter through two-flop synchronizers, so they carry delays
 only to satisfy the port rule and are excluded from timing.
 
-The DPC's synthesis reads ``syn/mrm_dpc_top.sdc``, which holds the same
-clock and port rules with its asynchronous alert input in place of the
+The DPC's synthesis and layout read ``syn/mrm_dpc_top.sdc``, which holds the
+same clock and port rules with its asynchronous alert input in place of the
 power-stage status.
 
 3 Synthesis
@@ -159,3 +161,101 @@ checks on the compensator updates and the sample-to-duty latency. Every check
 made at the ports or through the plant stays. ``make gls`` takes the
 synthesized netlist, and ``GLS_NETLIST`` names another one, such as the
 routed netlist.
+
+8 DPC
+=====
+
+8.1 Flow
+--------
+
+The DPC (``mrm_dpc_top`` at NS = 8 and NC = 16) is synthesized, laid out,
+proved and simulated by the scripts of the regulator, which take the design
+and its reports folder as arguments. The targets are listed below.
+
+====================  =========================================================
+Target                Steps
+====================  =========================================================
+``make synth-dpc``    Synthesis at the slow corner, with the stages that guide
+                      the proof
+``make pnr-dpc``      Synthesis, layout, the proof of the routed netlist and
+                      ``syn/check_layout.py`` on ``build/pnr_dpc``
+``make equiv-dpc``    The proof of the last routed netlist alone
+``make gls-dpc``      Synthesis, then the gate-level tests of section 8.4
+====================  =========================================================
+
+8.2 Constraints and Layout Settings
+-----------------------------------
+
+The constraint file ``syn/mrm_dpc_top.sdc`` holds the values of the table in
+section 2. Every data input, ``i_rst_n`` included, and every output has its
+own minimum and maximum delay on the virtual port clock. The alert input
+``i_alert`` is asynchronous and enters through a two-flop synchronizer, so it
+carries delays only to satisfy the port rule and is excluded from timing. It
+is the only timing exception.
+
+The layout settings are in ``syn/config_dpc.mk`` and have the values of the
+table in section 4, with ``mrm_dpc_top`` as the design and the same final
+hook. The DPC closed timing on the first run with these settings, and its RTL
+was not changed for the layout.
+
+8.3 Layout Results
+------------------
+
+The figures of the routed DPC are listed below. Each was measured by the
+target named beside it.
+
+==============================  ==============================  ========================
+Figure                          Measured                        Target that measured it
+==============================  ==============================  ========================
+Setup slack, WC                 +439.8 ps                       ``make pnr-dpc``
+Hold slack, WC                  +56.7 ps                        ``make pnr-dpc``
+Setup slack, BC                 +1367.8 ps                      ``make pnr-dpc``
+Hold slack, BC                  +22.5 ps                        ``make pnr-dpc``
+Hold buffers                    108                             ``make pnr-dpc``
+Logic cells                     35,720                          ``make pnr-dpc``
+Tap and fill cells              39,294                          ``make pnr-dpc``
+Cell area                       4,737 um2                       ``make pnr-dpc``
+Core and die area               9,110 um2, 9,928 um2            ``make pnr-dpc``
+Core utilization                52.0%                           ``make pnr-dpc``
+Signal nets                     37,144, none unrouted           ``make pnr-dpc``
+Router DRC violations           0                               ``make pnr-dpc``
+Slew, cap, fanout violations    0                               ``make pnr-dpc``
+Routed netlist against RTL      equivalent (exit 0)             ``make equiv-dpc``
+==============================  ==============================  ========================
+
+The latest path at WC ends in the register of the new long power average,
+through its carry chain, and the shortest at BC copies the energy count into
+its register.
+
+8.4 Gate-Level Tests
+--------------------
+
+The DPC testbench runs on the netlist with the define GATE_LEVEL, which only
+instantiates the top without its parameters. Every check of the bench is made
+at the ports, so the comparison of ``o_level``, ``o_issue_en`` and ``o_irq``
+with the C model in every cycle, and of every register read, stays. The tests
+and their results on the synthesized netlist are listed below.
+
+=========================  ================================================  =============
+Test                       Checks                                            Checks passed
+=========================  ================================================  =============
+``gls_dpc_droop_latency``  ``dpc_droop_latency`` with its seed: sample to    12,896
+                           level and first blocked cycle in 60 trials
+``gls_dpc_regs``           ``dpc_regs``: reset values, ranges, order,        3,832
+                           strobes, read-only and unmapped accesses
+``gls_dpc_icc``            ``dpc_icc``: the current limiter with a random    7,645
+                           limit, hysteresis and step
+``gls_dpc_random_1``       ``dpc_random_1``: random register writes and      385,035
+                           reads while the block runs on the plant
+``gls_dpc_reset_x``        ``dv/gls/tb_gls_dpc_reset.sv``: some outputs      833
+                           unknown before the first edge, the fail-open
+                           values (DPC Interface Specification, section 6)
+                           from the first edge with ``i_rst_n`` low, every
+                           control output and AXI ready and valid known
+                           for 400 cycles after reset, and ``o_issue_en``,
+                           ``o_level`` and ``o_irq`` still fail-open there
+=========================  ================================================  =============
+
+The counts of the four top-level tests equal those of their RTL runs. All five
+tests also passed with the same counts on the routed netlist, named by
+``GLS_DPC_NETLIST``.

@@ -176,6 +176,9 @@ block runs and differ only in their seed. The regulator's lines are named
 | `make pnr` | Synthesis, layout of the whole regulator by the ASAP7 OpenROAD flow scripts at the WC and BC corners (`syn/config.mk`, `syn/mrm_top.sdc`), the equivalence proof of the routed netlist, and last `syn/check_layout.py`, which prints the figures and fails on a missing report, an unrouted net, a router DRC violation or negative slack |
 | `make equiv` | The equivalence proof of the last routed netlist against the RTL alone |
 | `make gls` | Synthesis, then `top_loop_fixed_1` and `top_static_acc_1` built with GATE_LEVEL and the reset bench `dv/gls/tb_gls_reset.sv` on the synthesized netlist (`GLS_NETLIST` names another netlist) |
+| `make pnr-dpc` | The same steps for the whole DPC (`syn/config_dpc.mk`, `syn/mrm_dpc_top.sdc`): synthesis, layout at the WC and BC corners, the equivalence proof of the routed netlist and `syn/check_layout.py` on its reports |
+| `make equiv-dpc` | The equivalence proof of the last routed DPC netlist against the RTL alone |
+| `make gls-dpc` | Synthesis of the DPC, then `dpc_droop_latency`, `dpc_regs`, `dpc_icc` and `dpc_random_1` built with GATE_LEVEL and the reset bench `dv/gls/tb_gls_dpc_reset.sv` on the synthesized netlist (`GLS_DPC_NETLIST` names another netlist) |
 
 CI runs `make coverage` but not `make test-verilator`, because the coverage
 step already runs every line of the list in Verilator and fails on the same
@@ -196,10 +199,12 @@ inside the two hours that CI allows but past the half hour aimed at.
 
 The simulator, synthesis, layout and equivalence tools are named only in
 `tools/`, whose README gives their versions and the step each one runs.
-`make synth-dpc`, `make pnr`, `make equiv` and `make gls` need the ASAP7
-platform of the OpenROAD flow scripts in `$FLOW_HOME` and are not part of CI.
-The DPC has no layout run yet. Each target records its wall time in
-`build/wall_time/`.
+The synthesis, layout, equivalence and gate-level targets of both blocks need
+the ASAP7 platform of the OpenROAD flow scripts in `$FLOW_HOME` and are not
+part of CI. Synthesis and layout take as many threads as the machine has
+cores, and `NPROC=4` (or `NUM_CORES=4` for the layout alone) on the make
+command line lowers that on a shared machine. Each target records its wall
+time in `build/wall_time/`.
 
 ## Measured results
 
@@ -323,9 +328,50 @@ The first droop of a load step with no rise time reaches its minimum one
 plant step (2.8 ns) after the step, a quarter period of the 100 MHz die
 resonance, before any response of three clock edges can act. The droop path
 acts on the later part of the ring and on slower load ramps. The synthesis
-figure is an estimate: the DPC has not been laid out. Its latest path runs
-from `i_rst_n` through the reset gating of the bus slave to the AXI ready
-outputs, inside the port budgets.
+figure is an estimate. Its latest path runs from `i_rst_n` through the reset
+gating of the bus slave to the AXI ready outputs, inside the port budgets.
+The routed figures follow.
+
+### Layout of the DPC
+
+The whole DPC was laid out in one piece at NS = 8 and NC = 16, from the same
+RTL as the figures above and with no change to it. Its constraints and layout
+settings have the regulator's values (Implementation, section 8). The figures
+below come from the routed layout, timed after extraction at both corners, and
+from the gate-level simulations.
+
+| Figure | Target | Measured | Target that measured it |
+|---|---|---|---|
+| Setup slack at 2.78 ns, WC | no negative slack | +439.8 ps | `make pnr-dpc` |
+| Hold slack, WC | no negative slack | +56.7 ps | `make pnr-dpc` |
+| Setup slack, BC | no negative slack | +1367.8 ps | `make pnr-dpc` |
+| Hold slack, BC | no negative slack | +22.5 ps | `make pnr-dpc` |
+| Hold buffers inserted by the hold repair | reported only | 108 | `make pnr-dpc` |
+| Cells after layout | reported only | 35,720 logic cells (hold and clock buffers included), 39,294 tap and fill cells | `make pnr-dpc` |
+| Cell area, core and die | reported only | 4,737 um2 of cells, core 9,110 um2, die 9,928 um2 | `make pnr-dpc` |
+| Core utilization | reported only | 52.0% | `make pnr-dpc` |
+| Routing | no unrouted net, no router DRC violation | 37,144 signal nets, 0 unrouted, 0 violations | `make pnr-dpc` |
+| Slew, capacitance and fanout limits | no violation | 0 violations | `make pnr-dpc` |
+| Routed netlist against the RTL | proved equal | equivalent (exit 0) | `make pnr-dpc`, `make equiv-dpc` |
+| `dpc_droop_latency` on the synthesized netlist, 60 trials | at most 3 clock edges, bit exact with the C model | passes, 12,896 checks | `make gls-dpc` |
+| `dpc_regs`, `dpc_icc` and `dpc_random_1` on the synthesized netlist | bit exact with the C model | pass, 3,832, 7,645 and 385,035 checks | `make gls-dpc` |
+| Control outputs (`o_issue_en`, `o_level`, `o_irq`, the AXI ready and valid outputs) after reset from X, synthesized netlist | fail-open values in reset and never unknown after it | 833 checks passed | `make gls-dpc` |
+
+The latest path at WC runs through the carry chain of the long power average
+in the cap unit, and the shortest at BC is the copy of the energy count into
+its register. Every port has its own minimum and maximum delay on the virtual
+port clock. The four top-level tests passed as many checks on the netlist as
+in their RTL runs, and all five passed with the same counts on the routed
+netlist (`GLS_DPC_NETLIST` set to `6_final.v`). The wall times below were
+measured in one run of `make pnr-dpc` and `make gls-dpc` with `NPROC=4`, on 8
+cores shared with other jobs.
+
+| Step | Wall time |
+|---|---|
+| Synthesis | 11 s |
+| Layout, floorplan to GDS | 152 s |
+| Equivalence proof of the routed netlist | 33 s |
+| Gate-level tests (`make gls-dpc`, after synthesis) | 25 s |
 
 ## Known issues
 
@@ -356,7 +402,7 @@ also list weaknesses that no failing test line shows.
 | Item | Reason |
 |---|---|
 | First droop of an instant load step | The first droop of a load step with no rise time reaches its minimum 2.8 ns after the step, before any three-edge response. `dpc_first_droop` measures 0.7228 V with and without the droop path. No test yet measures a load ramp, where the droop path acts. |
-| Layout | The DPC has been synthesized and timed (+44 ps at 2.78 ns by the synthesis estimate) but not laid out, proved equal after layout or simulated at gate level. |
+| Gate-level tests | The netlist runs keep every check made at the ports, the cycle-by-cycle comparison with the C model included, but the assertions inside the RTL units do not run on a netlist. The layout was made at NS = 8 and NC = 16 only. |
 | Sizes under test | The top-level testbench runs at NS = 8 and NC = 16 only. The register-file and throttle benches also run at smaller sizes. |
 | Coverage gate | The DPC's line and branch coverage is measured and printed by `make coverage` but not yet gated at 90%. |
 | Testbench clock | The regulator's bench had a race at time zero under Verilator (a falling clock edge before reset), now fixed. The DPC benches start their clocks the same way, and no such race has been seen in them, but they were not changed. |
@@ -372,4 +418,6 @@ run on the release 1.1 RTL and are not part of CI.
 
 The DPC is built complete: every unit and feature of its specification is in
 RTL, wired into `mrm_dpc_top` and tested there against its C model and plant.
-Its closure, the coverage gate and the layout, is still to come.
+It has been laid out, its routed netlist proved equal to the RTL and its
+synthesized netlist simulated (`make pnr-dpc`, `make gls-dpc`), outside CI.
+The coverage gate is still to come.
