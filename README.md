@@ -362,16 +362,17 @@ in the cap unit, and the shortest at BC is the copy of the energy count into
 its register. Every port has its own minimum and maximum delay on the virtual
 port clock. The four top-level tests passed as many checks on the netlist as
 in their RTL runs, and all five passed with the same counts on the routed
-netlist (`GLS_DPC_NETLIST` set to `6_final.v`). The wall times below were
-measured in one run of `make pnr-dpc` and `make gls-dpc` with `NPROC=4`, on 8
+netlist (`GLS_DPC_NETLIST` set to `6_final.v`). The layout was run twice
+from a clean build and gave the same figures. The wall times below are the
+range of two runs of `make pnr-dpc` and `make gls-dpc` with `NPROC=4`, on 8
 cores shared with other jobs.
 
 | Step | Wall time |
 |---|---|
-| Synthesis | 11 s |
-| Layout, floorplan to GDS | 152 s |
-| Equivalence proof of the routed netlist | 33 s |
-| Gate-level tests (`make gls-dpc`, after synthesis) | 25 s |
+| Synthesis | 11 to 17 s |
+| Layout, floorplan to GDS | 152 to 197 s |
+| Equivalence proof of the routed netlist | 33 to 44 s |
+| Gate-level tests (`make gls-dpc`, after synthesis) | 25 to 36 s |
 
 ## Known issues
 
