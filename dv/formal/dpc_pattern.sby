@@ -1,0 +1,32 @@
+# =============================================================================
+# dpc_pattern.sby : issue-enable window at reduced pattern widths
+# =============================================================================
+
+# Each task copies the DPC package with a narrower pattern. The level keeps
+# one bit more than the pattern, and LEVEL_MAX stays 2^W. The block width
+# (W = 8) is left to simulation.
+
+[tasks]
+w4 default
+w5 default
+w6 default
+
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+w4: !sed -e 's/\(localparam int PATTERN_W *= *\)8;/\14;/' -e 's/\(localparam int LEVEL_W *= *\)9;/\15;/' -e 's/\(localparam int LEVEL_MAX *= *\)256;/\116;/' mrm_dpc_pkg.sv > mrm_dpc_pkg_small.sv
+w5: !sed -e 's/\(localparam int PATTERN_W *= *\)8;/\15;/' -e 's/\(localparam int LEVEL_W *= *\)9;/\16;/' -e 's/\(localparam int LEVEL_MAX *= *\)256;/\132;/' mrm_dpc_pkg.sv > mrm_dpc_pkg_small.sv
+w6: !sed -e 's/\(localparam int PATTERN_W *= *\)8;/\16;/' -e 's/\(localparam int LEVEL_W *= *\)9;/\17;/' -e 's/\(localparam int LEVEL_MAX *= *\)256;/\164;/' mrm_dpc_pkg.sv > mrm_dpc_pkg_small.sv
+!test $(grep -cE 'localparam int (PATTERN_W|LEVEL_W|LEVEL_MAX) *= *(4|5|6|16|32|64|7);' mrm_dpc_pkg_small.sv) -eq 3
+read_slang -D FORMAL -D SYNTHESIS -G NC=4 --top fv_dpc_pattern mrm_dpc_pkg_small.sv mrm_dpc_pattern.sv fv_dpc_pattern.sv
+prep -top fv_dpc_pattern
+
+[files]
+../../rtl/mrm_dpc_pkg.sv
+../../rtl/mrm_dpc_pattern.sv
+fv_dpc_pattern.sv
