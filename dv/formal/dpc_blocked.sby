@@ -1,0 +1,23 @@
+# =============================================================================
+# dpc_blocked.sby : blocked-cycle count and snapshot at block widths
+# =============================================================================
+
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS -G NC=2 --top fv_dpc_blocked mrm_axil_pkg.sv mrm_dpc_pkg.sv mrm_dpc_reg_pkg.sv mrm_dpc_pattern.sv mrm_dpc_throttle.sv mrm_dpc_regfile.sv fv_dpc_blocked.sv
+prep -top fv_dpc_blocked
+
+[files]
+../../rtl/mrm_axil_pkg.sv
+../../rtl/mrm_dpc_pkg.sv
+../../rtl/mrm_dpc_reg_pkg.sv
+../../rtl/mrm_dpc_pattern.sv
+../../rtl/mrm_dpc_throttle.sv
+../../rtl/mrm_dpc_regfile.sv
+fv_dpc_blocked.sv
