@@ -29,7 +29,7 @@ timed = mkdir -p $(WALL_TIME) && /usr/bin/time -f '$(1) %e s' -o $(WALL_TIME)/$(
 
 include tools/tools.mk
 
-.PHONY: all lint test test-verilator coverage elab synth synth-dpc pnr equiv gls mutants formal clean
+.PHONY: all lint test test-verilator coverage elab synth synth-dpc pnr equiv gls mutants formal formal-controls clean
 
 all: lint test elab
 
@@ -68,6 +68,10 @@ mutants:
 # ---------------------------------------------------------------------------
 formal:
 	BUILD_DIR=$(CURDIR)/$(BUILD)/formal dv/formal/run.sh
+
+# One-line faults in copies, each of which must break its DPC proof
+formal-controls:
+	BUILD_DIR=$(CURDIR)/$(BUILD)/formal_controls dv/formal/controls.sh
 
 # ---------------------------------------------------------------------------
 # Elaboration check
