@@ -252,7 +252,6 @@ module fv_dpc_tlm
   // ---------------------------------------------------------------------------
   sample_t seq_sample;
   sample_t cap_sample;
-  logic    live_r;
   logic    watch_commit_r;
   logic    launch_ok;
   logic    overrun_ok;
@@ -264,7 +263,6 @@ module fv_dpc_tlm
   assign cap_sample = '{volt: u_cap.volt_r, curr: u_cap.curr_r, interval: u_cap.interval_r};
 
   always_ff @(posedge i_clk) begin
-    live_r         <= i_rst_n;
     watch_commit_r <= i_rst_n && (watch_r == WATCH_RUN) && commit;
   end
 
@@ -280,7 +278,7 @@ module fv_dpc_tlm
   assign watch_ok = (!watch_launch || (launch_tlm && seq_sample == watch_sample_r)) &&
       (!watch_lost || (overrun_set && !launch_tlm)) &&
       (!(watch_r inside {WATCH_PORT, WATCH_HELD}) || (watch_age_r <= age_t'(SEQ_LEN + 1))) &&
-      ((watch_r != WATCH_RUN) || (idle == 1'b0 && run_tlm_r && cap_sample == watch_sample_r)) &&
+      ((watch_r != WATCH_RUN) || (!idle && run_tlm_r && cap_sample == watch_sample_r)) &&
       (!watch_commit_r || (updates == updates_r && (watch_r == WATCH_DONE)));
 
   assign helper_ok = (u_tlm.since_r == since_r) && (u_tlm.strobe_r == port_r) &&
