@@ -10,8 +10,10 @@ Marmolada-VRM Formal Proofs
 1 Proofs
 ========
 
-Six units, and the phase drive path through three of them, are proved with
-SymbiYosys on the properties that simulation reaches least reliably. Each
+Six units of the regulator, and the phase drive path through three of them,
+are proved with SymbiYosys on the properties that simulation reaches least
+reliably. Five groups of DPC units are proved in the same way (sections 8
+to 12). Each
 proof has a wrapper that instantiates the unit, constrains its inputs with
 assumptions and holds every property twice. The proof reads a single clocked expression per property, and the simulator checks
 the same property written as concurrent SVA in a random-stimulus testbench
@@ -21,32 +23,51 @@ left out of the proofs and stay in the simulations.
 Every proof is complete, so none of them is bounded. The proofs, their sizes
 and the run times measured on 8 cores are listed below. The times were taken
 while other jobs shared the machine. The default run starts all proofs in
-parallel and took 2 minutes 21 seconds.
+parallel and took 2 minutes 21 seconds before the DPC proofs were added. The
+DPC times were taken later in a run of the DPC proofs alone on two cores
+(``taskset``) of the same machine under a heavy load of other jobs, and are
+the process times of each proof. That run took 65 seconds. The whole default
+run, pinned to two cores in the same way, took 7 minutes 17 seconds with
+8 minutes 20 seconds of processor time. Half of that processor time, 4
+minutes 10 seconds, is the least that two free cores would take, and no run
+on two free cores was made.
 
-===============  ======================  ====================================  ================  ========
-Proof            Unit                    Size                                  Method            Time (s)
-===============  ======================  ====================================  ================  ========
-div_srt4_w6      ``mrm_div_srt4``        DVD_W = DVS_W = Q_W = 6               k-induction, 12   12
-div_srt4_w8_q5   ``mrm_div_srt4``        DVD_W = 8, DVS_W = 4, Q_W = 5         k-induction, 11   12
-div_srt4_w7_d3   ``mrm_div_srt4``        DVD_W = 7, DVS_W = 3, Q_W = 4         k-induction, 11   12
-axil_slave       ``mrm_axil_slave``      Block size, free stub delay           PDR               4
-dpwm_chan        ``mrm_dpwm_chan``       Block size, MIN_ON and MIN_OFF free   k-induction, 3    3
-hint_queue_t16   ``mrm_hint_queue``      16 entries, 16-bit time base          k-induction, 2    101
-hint_queue_t48   ``mrm_hint_queue``      16 entries, 48-bit time base          k-induction, 2    1027
-hint_sched       ``mrm_hint_sched``      Block size                            k-induction, 4    25
-hint_log_small   ``mrm_hint_sched``      4 entries, 4 events, 16-bit time      k-induction, 4    10
-hint_log_block   ``mrm_hint_sched``      Block size                            k-induction, 4    137
-phase_drive      ``mrm_phase_ctrl``,     Block size, eight phases              k-induction, 2    5
-                 ``mrm_protect``,
-                 ``mrm_dpwm_chan``
-protect_cause    ``mrm_protect``         Block size, 40 phase and 5 rail       k-induction, 2    3
-                                         causes
-===============  ======================  ====================================  ================  ========
+====================  ======================  ====================================  ================  ========
+Proof                 Unit                    Size                                  Method            Time (s)
+====================  ======================  ====================================  ================  ========
+div_srt4_w6           ``mrm_div_srt4``        DVD_W = DVS_W = Q_W = 6               k-induction, 12   12
+div_srt4_w8_q5        ``mrm_div_srt4``        DVD_W = 8, DVS_W = 4, Q_W = 5         k-induction, 11   12
+div_srt4_w7_d3        ``mrm_div_srt4``        DVD_W = 7, DVS_W = 3, Q_W = 4         k-induction, 11   12
+axil_slave            ``mrm_axil_slave``      Block size, free stub delay           PDR               4
+dpwm_chan             ``mrm_dpwm_chan``       Block size, MIN_ON and MIN_OFF free   k-induction, 3    3
+hint_queue_t16        ``mrm_hint_queue``      16 entries, 16-bit time base          k-induction, 2    101
+hint_queue_t48        ``mrm_hint_queue``      16 entries, 48-bit time base          k-induction, 2    1027
+hint_sched            ``mrm_hint_sched``      Block size                            k-induction, 4    25
+hint_log_small        ``mrm_hint_sched``      4 entries, 4 events, 16-bit time      k-induction, 4    10
+hint_log_block        ``mrm_hint_sched``      Block size                            k-induction, 4    137
+phase_drive           ``mrm_phase_ctrl``,     Block size, eight phases              k-induction, 2    5
+                      ``mrm_protect``,
+                      ``mrm_dpwm_chan``
+protect_cause         ``mrm_protect``         Block size, 40 phase and 5 rail       k-induction, 2    3
+                                              causes
+dpc_pattern_w4        ``mrm_dpc_pattern``     W = 4, four clusters                  k-induction, 2    12
+dpc_pattern_w5        ``mrm_dpc_pattern``     W = 5, four clusters                  k-induction, 2    18
+dpc_pattern_w6        ``mrm_dpc_pattern``     W = 6, four clusters                  k-induction, 2    57
+dpc_pattern_w4_nc16   ``mrm_dpc_pattern``     W = 4, 16 clusters                    k-induction, 2    27
+dpc_pattern_w7        ``mrm_dpc_pattern``     W = 7, four clusters                  k-induction, 2    258
+dpc_release           ``mrm_dpc_throttle``    Block widths, two clusters            k-induction, 2    8
+dpc_blocked           ``mrm_dpc_throttle``,   64-bit counts, two clusters, one      k-induction, 2    4
+                      ``mrm_dpc_regfile``     sensor
+dpc_regfile           ``mrm_dpc_regfile``     NS = 8, NC = 16                       k-induction, 2    3
+dpc_tlm               ``mrm_dpc_tlm``,        Block widths, two clusters            k-induction, 2    1
+                      ``mrm_dpc_cap``
+====================  ======================  ====================================  ================  ========
 
 The number after k-induction is the induction depth. The three divider proofs
 share their time, and the two event log proofs run side by side. The 48-bit
-table proof is left out of the default run for its length and runs with
-``FORMAL_ALL=1``.
+table proof and the pattern proof at W = 7 are left out of the default run
+for their length and run with ``FORMAL_ALL=1``. The time of the latter was
+taken at a lowered priority beside the other jobs.
 
 2 Divider
 =========
@@ -308,8 +329,150 @@ a_helper            The overcurrent counts, the truncation run flags, the OV run
                     kept by the wrapper
 ==================  ====================================================================
 
-8 Running
-=========
+8 DPC Issue Enables
+===================
+
+The pattern proof runs ``mrm_dpc_pattern`` with four clusters on a copy of
+the DPC package in which the pattern width W is 4, 5 or 6 bits, the level
+has W + 1 bits and LEVEL_MAX is 2^W. Nothing else in the package changes.
+The levels are free in every cycle up to 2^W, and so is the reset after the
+first cycle. The wrapper keeps the level loaded with each enable, the
+enables of the 2^W - 1 cycles before, and the number of those cycles that
+were loaded at the same level from an unbroken count. The properties are
+listed below.
+
+==================  ====================================================================
+Property            Shows
+==================  ====================================================================
+a_window            At a constant level L, every 2^W consecutive cycles of a cluster
+                    hold exactly 2^W - L enabled cycles
+a_limit             Level 2^W never enables, and level 0 always does
+a_pattern           Every enable equals the formula of the DPC Block Specification,
+                    section 7.4, taken with the counter and bit reversal of the
+                    wrapper
+a_spread            In a cycle in which every cluster has the same level L, the number
+                    of enabled clusters is within one of NC x (2^W - L) / 2^W
+a_helper            The counter of the unit equals the one of the wrapper, and every
+                    enable of the run follows the formula
+==================  ====================================================================
+
+Four clusters are proved at W = 4, 5 and 6, and at W = 7 with
+``FORMAL_ALL=1``. The 16 clusters of the block are proved at W = 4, where
+the cluster offset is one step of the pattern. The block width of 8 bits is
+left to the simulation of ``sim_dpc_pattern``, which runs 16 and 2 clusters.
+
+9 DPC Release
+=============
+
+The release proof runs ``mrm_dpc_throttle`` with two clusters at the widths
+of the block (16-bit HOLD and RELEASE.INTERVAL, 9-bit levels). The
+configuration may change in every cycle within the field ranges that the
+register file enforces, and the severities, cap levels and alert are free.
+The wrapper forms the target from the state output by the rules of the DPC
+Block Specification, section 7.2, and counts the edges since the last attack
+(a cycle with the target at or above the level) and since the last fall. The
+properties are listed below.
+
+==================  ====================================================================
+Property            Shows
+==================  ====================================================================
+a_rise              A target at or above the level is the level after the next edge
+a_not_below         The level is never below the target of the cycle before
+a_step              A fall lowers the level L to max(L - RELEASE.STEP, T), so by no more
+                    than RELEASE.STEP and never below the target T
+a_timing            The first fall comes exactly HOLD + RELEASE.INTERVAL edges after the
+                    last attack and each further one RELEASE.INTERVAL edges after the
+                    fall before, while the target stays below the level
+a_helper            The hold and interval counters of each cluster follow the counts of
+                    the wrapper
+==================  ====================================================================
+
+a_timing is checked while HOLD and RELEASE.INTERVAL keep the values that they
+had at the last attack. After a change of either, it is checked again from
+the next attack, and the other properties hold throughout.
+
+10 DPC Blocked Counts
+=====================
+
+The blocked-count proof joins ``mrm_dpc_throttle`` and ``mrm_dpc_regfile``
+with two clusters and one sensor and keeps the 64-bit counts of the block.
+The configuration of the throttle, its severities and cap levels, and the
+reads and writes of the register file are free. The register file is driven
+at its request port, since the bus slave has its own proof (section 3). The
+wrapper counts the blocked cycles from ``o_issue_en`` two cycles behind the
+port (DPC Block Specification, section 7.5). The properties are listed below.
+
+==================  ====================================================================
+Property            Shows
+==================  ====================================================================
+a_count             The count of the unit equals the one of the wrapper in every cycle
+a_low               A BLOCKED_LO[c] read returns the low word of the count in the cycle
+                    of the read
+a_pair              A BLOCKED_HI[c] read returns the high word that, with the last
+                    BLOCKED_LO[c] read answered before it, gives the count at that low
+                    read, or 0 when no low read came since reset
+a_helper            The carry flag of the low word is high exactly when the low word is
+                    all ones, and each snapshot holds the high word of its last low read
+==================  ====================================================================
+
+The induction starts from any state, so the proof covers the carry out of
+the low word and the wrap of the whole count, which would need 2^32 and 2^64
+blocked cycles from reset.
+
+11 DPC Registers
+================
+
+The register proof runs ``mrm_dpc_regfile`` at NS = 8 and NC = 16. Writes to
+any address with any data and strobes, reads, cause sets and status inputs
+are free in every cycle. The properties are listed below.
+
+==================  ====================================================================
+Property            Shows
+==================  ====================================================================
+a_keep              A write answered SLVERR or DECERR leaves every configuration field
+                    and IRQ_EN as they were, clears no cause and no PEAK_CURR, so the
+                    causes change only by the sets of the same cycle
+a_order             TH1 >= TH2 >= TH3 holds in every cycle
+a_thresh            A THRESH write whose thresholds, after the byte strobes are merged,
+                    keep that order is answered OKAY and loads them, and any other is
+                    refused with SLVERR
+==================  ====================================================================
+
+12 DPC Telemetry
+================
+
+The telemetry proof joins ``mrm_dpc_tlm`` and ``mrm_dpc_cap`` with two
+clusters at the widths of the block. Strobes, their values, the telemetry
+timeout, the peak clears and the configuration of the power cap are free in
+every cycle. The wrapper keeps its own model of the capture, launch and
+holding rules of the DPC Block Specification, sections 5.1 and 5.2, with a
+sequence of SEQ_LEN edges, and follows one captured sample chosen freely for
+the run. The properties are listed below.
+
+==================  ====================================================================
+Property            Shows
+==================  ====================================================================
+a_launch            Strobe and split-only launches come exactly when the rules give
+                    them, and a strobe launch carries the voltage, current and interval
+                    of the sample that the rules pick
+a_overrun           The overrun pulse comes exactly when a strobe finds the holding
+                    register full while the sequence is busy, and OVERRUNS counts it
+                    up to 65535
+a_update            The sequence is busy exactly when the model is, and UPDATES counts
+                    every committed strobe update
+a_watch             The followed sample leaves the port or the holding register once,
+                    either by a launch that carries it or by an overrun without a
+                    launch, within SEQ_LEN + 1 cycles. While its update runs the operand
+                    copy holds it, and UPDATES counts it at the commit
+a_helper            The interval count, port register, holding register and sequence step
+                    of the units match the model
+==================  ====================================================================
+
+A sample is therefore used by exactly one update or counted as one overrun,
+never both, and is never lost.
+
+13 Running
+==========
 
 ``dv/formal/run.sh`` runs every proof file in parallel and prints one line per
 proof and ``N passed, N failed`` last. A proof passes only with a PASS status
@@ -317,14 +480,52 @@ and at least one assertion in its model, so a proof that fails, errors, is
 undecided or exceeds its time limit (600 seconds by default) is counted as
 failed. The simulation tops are ``sim_div_srt4``, ``sim_axil_slave``,
 ``sim_dpwm_chan``, ``sim_hint_queue``, ``sim_hint_sched``, ``sim_hint_log``,
-``sim_phase_drive`` and ``sim_protect_cause``. Each prints the attempts and
+``sim_phase_drive`` and ``sim_protect_cause``, and for the DPC
+``sim_dpc_pattern``, ``sim_dpc_release``, ``sim_dpc_blocked``,
+``sim_dpc_regfile`` and ``sim_dpc_tlm``. Each prints the attempts and
 failures of every property and ends with ``N passed, N failed``. A property
 with no attempt fails, and ``sim_protect_cause`` also fails when a cause never
 meets its clear in the cycle of an event. The event log and drive tops run at
-block size.
+block size, and so do the DPC tops, with the pattern at 8 bits. Their unit
+assertions run with them. ``sim_dpc_blocked`` moves the counts of the unit
+and of the wrapper to just below a carry of the low word and of the whole
+count, which the simulation could not reach otherwise.
 
-9 Limits
-========
+14 Controls
+===========
+
+Every DPC proof has a control, a one-line fault that must make it fail.
+``dv/formal/controls.sh`` (``make formal-controls``) copies the RTL, applies
+each fault of ``dv/formal/controls.tsv`` to the copy, leaves the helpers
+out and proves with a base case of 24 steps, 48 for the telemetry proof. A
+control is met when the proof ends with the status of its row: FAIL for a
+counterexample from reset, UNKNOWN for a fault that only an induction step
+can reach. A PASS, an error or a time-out misses it. The controls and their
+results are listed below.
+
+==============  ==================================================  ========  ==============
+Proof           Fault                                               Status    Broken at
+==============  ==================================================  ========  ==============
+dpc_pattern_w4  An enable compares with ``>`` in place of ``>=``    FAIL      a_pattern,
+                                                                              step 3
+dpc_release     The interval reload is one cycle short              FAIL      a_timing,
+                                                                              step 5
+dpc_blocked     The count takes enabled cycles in place of blocked  FAIL      a_count, step 4
+                ones
+dpc_blocked     The carry flag of the low word rises one count      UNKNOWN   a_pair,
+                late                                                          induction
+dpc_regfile     Every write clears the causes named by its data     FAIL      a_keep, step 4
+dpc_tlm         A strobe that arrives while the held strobe is      FAIL      a_overrun,
+                launched is dropped                                           step 37
+==============  ==================================================  ========  ==============
+
+The late carry flag gives a wrong high word only after 2^32 blocked cycles,
+so no trace from reset within reach shows it, and the induction step finds
+it instead. The telemetry fault needs a full sequence and a strobe held
+through it, so its trace is longer than the others.
+
+15 Limits
+=========
 
 The table proof at 48 bits takes 17 minutes, so the default run proves the
 table with a 16-bit time base. The helpers read internal registers of the
@@ -344,3 +545,14 @@ restarts it. The loop state may change in any cycle, so the OV threshold is
 also proved for orders of states that the compensator never takes. The
 wrappers of the phase drive and protection proofs connect every port of
 ``mrm_protect`` by name and must take the ports that the unit gains.
+
+The DPC pattern is proved at widths of 4 to 7 bits and checked at 8 bits in
+simulation only. The release, blocked-count and telemetry proofs run two
+clusters and the register proof the full map. The release timing is not
+checked from a change of HOLD or RELEASE.INTERVAL until the next attack. The
+blocked-count proof drives the register file without the bus slave, and the
+energy snapshot, which follows the same rule, is not proved. The telemetry
+proof reads the operand copy of the update sequence, not the power, averages
+and demands computed from it, which the C model comparison of the DPC tests
+covers. The field ranges that the release proof assumes are those that the
+register file keeps, which its own assertions check in the DPC tests.
