@@ -292,3 +292,40 @@ never asks for that entry was not examined) and the saturation branches of
 two throttle counters that only its assertions read (``quiet_r`` and
 ``since_step_r``, lines 266 and 271), which 70,000 cycles at level 256 did
 not reach.
+
+9 Formal Proofs
+===============
+
+Five properties of the DPC are proved with SymbiYosys by ``make formal``,
+each complete by k-induction at depth 2, so none is bounded. The wrappers,
+their properties and the sizes are described in the Formal Proofs document,
+sections 8 to 12. Each property is also written as concurrent SVA in the
+wrapper and runs under random stimulus in the simulator as the test list
+line named below, at the block size of the DPC. The proofs are listed below.
+
+==========================================  ===================  ============================  ======================
+Property                                    Proof                Size                          Simulation
+==========================================  ===================  ============================  ======================
+Exactly 2^W - L enables in every 2^W        ``dpc_pattern_*``    W = 4 to 6 with four          ``formal_dpc_pattern``
+cycles at a constant level L, and level                          clusters, W = 4 with 16
+2^W never enables (BS 7.4)
+The level rises to its target at the next   ``dpc_release``      Block widths, two clusters    ``formal_dpc_release``
+edge, never falls below it, and falls by
+at most RELEASE.STEP per RELEASE.INTERVAL
+after the hold (BS 7.3)
+A BLOCKED_LO[c] read followed by a          ``dpc_blocked``      64-bit counts, two clusters   ``formal_dpc_blocked``
+BLOCKED_HI[c] read gives the count at the
+low read, across both carries (BS 7.5)
+A refused write changes no state, and       ``dpc_regfile``      NS = 8, NC = 16               ``formal_dpc_regfile``
+TH1 >= TH2 >= TH3 always holds (BS 8,
+IS 2)
+Every telemetry sample is used by exactly   ``dpc_tlm``          Block widths, two clusters    ``formal_dpc_tlm``
+one update or counted as one overrun,
+never both and never lost (BS 5.2)
+==========================================  ===================  ============================  ======================
+
+Each proof has a control, a one-line fault in a copy of the RTL that must
+make it fail, run by ``make formal-controls`` (Formal Proofs, section 14).
+The pattern is proved at reduced widths only (W = 7 with ``FORMAL_ALL=1``),
+and the release timing is checked only while HOLD and RELEASE.INTERVAL keep
+the values that they had at the last attack.
