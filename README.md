@@ -152,7 +152,8 @@ Both are SystemVerilog at one clock of 360 MHz in ASAP7.
 
 The test command is `make test`. CI runs `bash .ci/run`, which installs the
 distribution packages it needs and calls `make lint`, `make elab`,
-`make test`, `make mutants`, `make formal` and `make coverage`.
+`make test`, `make mutants`, `make formal`, `make formal-controls` and
+`make coverage`.
 
 Every line of the test list gives its seed, which the runner passes to the
 simulator and, as `+SEED`, to the testbench. The seed drives the testbench's
@@ -170,7 +171,8 @@ block runs and differ only in their seed. The regulator's lines are named
 | `make coverage` | The whole list in Verilator from the same builds, then line and branch coverage of the regulator's RTL and the cover points of its test plan (Test Plan, section 8), failing below 90% of lines or branches or on a cover point not hit. The DPC's figures are printed beside them and fail only when they cannot be measured |
 | `make elab` | Elaboration check of both blocks by the synthesis tool: no latch, loop, undriven or multiply driven net |
 | `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` (test bugs applied to a copy, never to the product) for the units listed in `dv/mutants/ci_units.txt`, each against its test, with the equivalence proofs of survivors |
-| `make formal` | SymbiYosys proofs of the divider, bus slave, DPWM phase, hint table, scheduler, event log, phase drive path and protection causes, at small sizes or block size (Formal Proofs, `doc/formal.rst`) |
+| `make formal` | SymbiYosys proofs of the divider, bus slave, DPWM phase, hint table, scheduler, event log, phase drive path and protection causes, and of the DPC's issue-enable pattern, release, blocked-count snapshots, register file and telemetry launch, at small sizes or block size (Formal Proofs, `doc/formal.rst`) |
+| `make formal-controls` | Each DPC proof on a copy of the RTL with a one-line fault of `dv/formal/controls.tsv`, which must make it fail |
 | `make synth` | Synthesis and timing of the whole regulator at the ASAP7 slow corner, 360 MHz |
 | `make synth-dpc` | Synthesis and timing of the whole DPC at the ASAP7 slow corner, 360 MHz (`syn/mrm_dpc_top.sdc`) |
 | `make pnr` | Synthesis, layout of the whole regulator by the ASAP7 OpenROAD flow scripts at the WC and BC corners (`syn/config.mk`, `syn/mrm_top.sdc`), the equivalence proof of the routed netlist, and last `syn/check_layout.py`, which prints the figures and fails on a missing report, an unrouted net, a router DRC violation or negative slack |
