@@ -494,10 +494,11 @@ count, which the simulation could not reach otherwise.
 14 Controls
 ===========
 
-Every DPC proof has a control, a one-line fault that must make it fail.
-``dv/formal/controls.sh`` (``make formal-controls``) copies the RTL, applies
-each fault of ``dv/formal/controls.tsv`` to the copy, leaves the helpers
-out and proves with a base case of 24 steps, 48 for the telemetry proof. A
+Every DPC proof has at least one control, a one-line fault that must make
+it fail. ``dv/formal/controls.sh`` (``make formal-controls``) copies the
+RTL, applies each fault of ``dv/formal/controls.tsv`` to the copy, leaves the
+helpers out and proves with a base case of 24 steps, 48 for the telemetry
+proof. A
 control is met when the proof ends with the status of its row: FAIL for a
 counterexample from reset, UNKNOWN for a fault that only an induction step
 can reach. A PASS, an error or a time-out misses it. The controls and their
@@ -510,11 +511,19 @@ dpc_pattern_w4  An enable compares with ``>`` in place of ``>=``    FAIL      a_
                                                                               step 3
 dpc_release     The interval reload is one cycle short              FAIL      a_timing,
                                                                               step 5
+dpc_release     A fall lowers the level by one more than            FAIL      a_step, step 5
+                RELEASE.STEP
+dpc_release     A target at or one above the level is no attack     FAIL      a_rise,
+                                                                              a_not_below,
+                                                                              step 4
 dpc_blocked     The count takes enabled cycles in place of blocked  FAIL      a_count, step 4
                 ones
 dpc_blocked     The carry flag of the low word rises one count      UNKNOWN   a_pair,
                 late                                                          induction
 dpc_regfile     Every write clears the causes named by its data     FAIL      a_keep, step 4
+dpc_regfile     THRESH compares TH1 with TH3 in place of TH2 with   FAIL      a_order,
+                TH3                                                           a_thresh,
+                                                                              step 3
 dpc_tlm         A strobe that arrives while the held strobe is      FAIL      a_overrun,
                 launched is dropped                                           step 37
 ==============  ==================================================  ========  ==============
@@ -522,7 +531,8 @@ dpc_tlm         A strobe that arrives while the held strobe is      FAIL      a_
 The late carry flag gives a wrong high word only after 2^32 blocked cycles,
 so no trace from reset within reach shows it, and the induction step finds
 it instead. The telemetry fault needs a full sequence and a strobe held
-through it, so its trace is longer than the others.
+through it, so its trace is longer than the others. The controls took 89
+seconds on two cores of the loaded machine.
 
 15 Limits
 =========
