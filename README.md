@@ -189,7 +189,10 @@ The steps of `.ci/run` were timed on a clean clone with an empty HOME on
 this 8-core machine, shared with other jobs, in two runs: lint, elab and the
 test list took 12.6 minutes, then lint, elab and the mutants 5.9 minutes,
 the formal proofs 3.5 minutes and the Verilator coverage runs 21.0 minutes,
-about 43 minutes in all. The test list, the mutants with their equivalence
+about 43 minutes in all. The DPC proofs and their controls came later and
+were not timed in a full run. Pinned to two cores of the loaded machine, the
+DPC proofs took 65 seconds, the whole formal step 7.3 minutes and the
+controls 89 seconds (Formal Proofs, sections 1 and 14). The test list, the mutants with their equivalence
 proofs and the Verilator builds and runs take nearly all of it. The test
 list has grown by the DPC and the new regulator tests since release 1.0,
 when the whole run took 16.1 minutes and about an hour on 2 cores. It was
