@@ -102,9 +102,6 @@ module sim_dpc_blocked;
 
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       rst_n = ($urandom % 30000) != 0;
-      if (cycle % 20000 == 100) begin
-        near_carry();
-      end
       if ($urandom % 500 == 0) begin
         cfg.en = ($urandom % 8) != 0;
       end
@@ -119,6 +116,13 @@ module sim_dpc_blocked;
       wr_addr = addr_t'(($urandom % 2) ? 12'h200 + $urandom % 32 : $urandom);
       wr_data = data_t'($urandom);
       wr_strb = 4'($urandom);
+
+      // Done once the inputs are set, because Verilator evaluated the register
+      // file on half-set inputs at the zero delay of the force and flagged a
+      // unique case
+      if (cycle % 20000 == 100) begin
+        near_carry();
+      end
       @(negedge clk);
     end
     rst_n  = 1'b1;
