@@ -301,7 +301,7 @@ each complete by k-induction at depth 2, so none is bounded. The wrappers,
 their properties and the sizes are described in the Formal Proofs document,
 sections 8 to 12. Each property is also written as concurrent SVA in the
 wrapper and runs under random stimulus in the simulator as the test list
-line named below, at the block size of the DPC. The proofs are listed below.
+line named below, at the widths of the block. The proofs are listed below.
 
 ==========================================  ===================  ============================  ======================
 Property                                    Proof                Size                          Simulation

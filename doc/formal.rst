@@ -486,8 +486,9 @@ failed. The simulation tops are ``sim_div_srt4``, ``sim_axil_slave``,
 failures of every property and ends with ``N passed, N failed``. A property
 with no attempt fails, and ``sim_protect_cause`` also fails when a cause never
 meets its clear in the cycle of an event. The event log and drive tops run at
-block size, and so do the DPC tops, with the pattern at 8 bits. Their unit
-assertions run with them. ``sim_dpc_blocked`` moves the counts of the unit
+block size. The DPC tops keep the widths of the block, with the pattern at 8
+bits for 16 and 2 clusters, the register file at full size and the other
+units with two to four clusters. Their unit assertions run with them. ``sim_dpc_blocked`` moves the counts of the unit
 and of the wrapper to just below a carry of the low word and of the whole
 count, which the simulation could not reach otherwise.
 
