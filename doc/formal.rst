@@ -558,7 +558,8 @@ wrappers of the phase drive and protection proofs connect every port of
 ``mrm_protect`` by name and must take the ports that the unit gains.
 
 The DPC pattern is proved at widths of 4 to 7 bits and checked at 8 bits in
-simulation only. The release, blocked-count and telemetry proofs run two
+simulation only. A proof at 8 bits was stopped undecided when its induction
+step had run 35 minutes at a lowered priority beside other jobs. The release, blocked-count and telemetry proofs run two
 clusters and the register proof the full map. The release timing is not
 checked from a change of HOLD or RELEASE.INTERVAL until the next attack. The
 blocked-count proof drives the register file without the bus slave, and the
