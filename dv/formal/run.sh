@@ -33,8 +33,12 @@ done
 # ---------------------------------------------------------------------------
 # Start every proof file, each with its own tasks in parallel
 # ---------------------------------------------------------------------------
+# At most JOBS files run at once, because the limit of a proof is wall time
+# and a proof that shares its core with many others can miss it.
 declare -a jobs=()
 declare -A workdirs=()
+max_running=${JOBS:-$(nproc)}
+running=0
 
 cd "$here"
 for sby_file in *.sby; do
@@ -57,12 +61,17 @@ for sby_file in *.sby; do
   fi
   # Results of an earlier run must not stand in for this one
   rm -rf ${workdirs[$name]} "$build/$name.rc" "$build/$name.time"
+  if [[ $running -ge $max_running ]]; then
+    wait -n
+    running=$((running - 1))
+  fi
   (
     start=$SECONDS
     timeout "$limit" sby "${args[@]}" > "$build/$name.log" 2>&1
     echo "$?" > "$build/$name.rc"
     echo "$((SECONDS - start))" > "$build/$name.time"
   ) &
+  running=$((running + 1))
   jobs+=("$name")
 done
 wait
