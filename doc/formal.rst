@@ -27,10 +27,11 @@ parallel and took 2 minutes 21 seconds before the DPC proofs were added. The
 DPC times were taken later in a run of the DPC proofs alone on two cores
 (``taskset``) of the same machine under a heavy load of other jobs, and are
 the process times of each proof. That run took 65 seconds. The whole default
-run, pinned to two cores in the same way, took 7 minutes 17 seconds with
-8 minutes 20 seconds of processor time. Half of that processor time, 4
-minutes 10 seconds, is the least that two free cores would take, and no run
-on two free cores was made.
+run, pinned to two cores in the same way, took 8 minutes 29 seconds with
+8 minutes 37 seconds of processor time. Half of that processor time, 4
+minutes 19 seconds, is the least that two free cores would take, and no run
+on two free cores was made. In that run the event log proofs took 493
+seconds of their 600-second limit.
 
 ====================  ======================  ====================================  ================  ========
 Proof                 Unit                    Size                                  Method            Time (s)

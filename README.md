@@ -191,7 +191,7 @@ test list took 12.6 minutes, then lint, elab and the mutants 5.9 minutes,
 the formal proofs 3.5 minutes and the Verilator coverage runs 21.0 minutes,
 about 43 minutes in all. The DPC proofs and their controls came later and
 were not timed in a full run. Pinned to two cores of the loaded machine, the
-DPC proofs took 65 seconds, the whole formal step 7.3 minutes and the
+DPC proofs took 65 seconds, the whole formal step 8.5 minutes and the
 controls 89 seconds (Formal Proofs, sections 1 and 14). The test list, the mutants with their equivalence
 proofs and the Verilator builds and runs take nearly all of it. The test
 list has grown by the DPC and the new regulator tests since release 1.0,
