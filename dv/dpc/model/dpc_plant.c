@@ -16,6 +16,7 @@ static dpc_plant_param_t p;
 
 static int      ns_cfg, nc_cfg;
 static double   workload[DPC_NC_MAX];
+static double   workload_target[DPC_NC_MAX];
 static double   offset[DPC_NS_MAX];
 static double   v_die, v_src, i_pkg, i_load, v_die_min;
 static double   v_sns[DPC_NS_MAX];
@@ -82,6 +83,9 @@ static void sense(const double *current)
 
 static void settle(void)
 {
+  // A ramp in progress ends at its target
+  for (int c = 0; c < DPC_NC_MAX; c++) workload[c] = workload_target[c];
+
   // Fixed point of the load, whose current follows the die voltage
   v_die = p.v_nom;
   for (int k = 0; k < 50; k++) {
@@ -123,13 +127,17 @@ void dpc_plant_init(int32_t ns, int32_t nc, int32_t seed)
   p.tlm_phase    = 0;
   p.tlm_v_noise  = 0.5e-3;
   p.tlm_i_noise  = 0.25;
+  p.workload_ramp = 0.0;
 
   // A zero state would stay zero
   prng_state = UINT64_C(0x9E3779B97F4A7C15) ^ ((uint64_t)(uint32_t)seed << 17);
   if (prng_state == 0) prng_state = 1;
   for (int k = 0; k < 8; k++) prng_next();
 
-  for (int c = 0; c < DPC_NC_MAX; c++) workload[c] = 0.0;
+  for (int c = 0; c < DPC_NC_MAX; c++) {
+    workload[c]        = 0.0;
+    workload_target[c] = 0.0;
+  }
   for (int s = 0; s < DPC_NS_MAX; s++) offset[s] = p.sns_offset * gauss();
 
   cycle         = 0;
@@ -168,6 +176,7 @@ void dpc_plant_set(const char *name, double value)
   else if (!strcmp(name, "tlm_phase")) p.tlm_phase = (int)value;
   else if (!strcmp(name, "tlm_v_noise")) p.tlm_v_noise = value;
   else if (!strcmp(name, "tlm_i_noise")) p.tlm_i_noise = value;
+  else if (!strcmp(name, "workload_ramp")) p.workload_ramp = value < 0.0 ? 0.0 : value;
   else if (!strcmp(name, "settle")) settle();
   else if (!strcmp(name, "v_die_min")) v_die_min = value;
   else fprintf(stderr, "dpc_plant_set: unknown name %s\n", name);
@@ -205,6 +214,7 @@ double dpc_plant_get(const char *name)
   if (!strcmp(name, "tlm_phase")) return p.tlm_phase;
   if (!strcmp(name, "tlm_v_noise")) return p.tlm_v_noise;
   if (!strcmp(name, "tlm_i_noise")) return p.tlm_i_noise;
+  if (!strcmp(name, "workload_ramp")) return p.workload_ramp;
   fprintf(stderr, "dpc_plant_get: unknown name %s\n", name);
   return 0.0;
 }
@@ -212,13 +222,23 @@ double dpc_plant_get(const char *name)
 void dpc_plant_workload(int32_t cluster, double value)
 {
   if (cluster < 0 || cluster >= DPC_NC_MAX) return;
-  workload[cluster] = value < 0.0 ? 0.0 : value > 1.0 ? 1.0 : value;
+  workload_target[cluster] = value < 0.0 ? 0.0 : value > 1.0 ? 1.0 : value;
+  if (p.workload_ramp <= 0.0) workload[cluster] = workload_target[cluster];
 }
 
 void dpc_plant_step(int32_t issue_en)
 {
   double current[DPC_NC_MAX];
   double dt = p.clock_period / p.substeps;
+
+  // Workload ramps, a whole swing from 0 to 1 in workload_ramp seconds
+  if (p.workload_ramp > 0.0) {
+    double slew = p.clock_period / p.workload_ramp;
+    for (int c = 0; c < nc_cfg; c++) {
+      double gap = workload_target[c] - workload[c];
+      workload[c] += gap > slew ? slew : gap < -slew ? -slew : gap;
+    }
+  }
 
   // Load of this cycle, at the die voltage it starts with
   i_load = 0.0;

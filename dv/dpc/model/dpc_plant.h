@@ -35,6 +35,8 @@ extern "C" {
 //   tlm_phase        0            clock  cycle of the first strobe
 //   tlm_v_noise      0.5e-3       V      sigma of the voltage sample noise
 //   tlm_i_noise      0.25         A      sigma of the current sample noise
+//   workload_ramp    0            s      time of a whole workload swing,
+//                                        0 for a step
 //
 // Read-only values: v_die, v_src, i_pkg, i_load, power (v_src x i_pkg),
 // v_die_min (lowest since init or since "v_die_min" is written), cycle, and
@@ -45,7 +47,7 @@ typedef struct {
   double clock_period, v_set, r_ll, tau_vr, l_pkg, r_pkg, c_die;
   double v_nom, i_idle, i_active, r_grid;
   double sns_offset, sns_noise, sns_rate;
-  double tlm_v_noise, tlm_i_noise;
+  double tlm_v_noise, tlm_i_noise, workload_ramp;
   int    substeps, tlm_period, tlm_phase;
 } dpc_plant_param_t;
 
