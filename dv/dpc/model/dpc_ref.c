@@ -1058,6 +1058,8 @@ int64_t dpc_ref_get(const char *name, int32_t index)
   int            c = index < 0 ? 0 : index >= DPC_NC_MAX ? DPC_NC_MAX - 1 : index;
   int            i = index < 0 ? 0 : index >= DPC_NS_MAX ? DPC_NS_MAX - 1 : index;
 
+  if (!strcmp(name, "ns")) return ns_cfg;
+  if (!strcmp(name, "nc")) return nc_cfg;
   if (!strcmp(name, "power")) return s->power;
   if (!strcmp(name, "avg_short")) return (int64_t)(s->avg_acc[0] >> AVG_F);
   if (!strcmp(name, "avg_long")) return (int64_t)(s->avg_acc[1] >> AVG_F);
