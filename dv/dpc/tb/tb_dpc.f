@@ -11,4 +11,6 @@ dv/dpc/tb/mrm_dpc_tests_droop.sv
 dv/dpc/tb/mrm_dpc_tests_cap.sv
 dv/dpc/tb/mrm_dpc_tests_throttle.sv
 dv/dpc/tb/mrm_dpc_tests_random.sv
+dv/dpc/tb/mrm_dpc_tests_ramp.sv
+dv/dpc/tb/mrm_dpc_tests_size.sv
 dv/dpc/tb/tb_dpc_top.sv

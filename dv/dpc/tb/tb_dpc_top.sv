@@ -2,18 +2,19 @@
 // tb_dpc_top.sv : DPC top-level testbench with the C model and plant
 // =============================================================================
 
-module tb_dpc;
+module tb_dpc
+  import mrm_dpc_pkg::*;
+#(
+    parameter int NS = NS_MAX,
+    parameter int NC = NC_MAX
+);
 
   import mrm_axil_pkg::*;
-  import mrm_dpc_pkg::*;
   import mrm_dpc_reg_pkg::*;
   import mrm_dpc_dpi_pkg::*;
   import mrm_dpc_tb_pkg::*;
   import mrm_bench_pkg::read_seed;
   import mrm_bench_pkg::end_run;
-
-  localparam int NS = NS_MAX;
-  localparam int NC = NC_MAX;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and cycle count
@@ -283,6 +284,20 @@ module tb_dpc;
       .i_clk(i_clk)
   );
 
+  mrm_dpc_tests_ramp #(
+      .NS(NS),
+      .NC(NC)
+  ) u_ramp (
+      .i_clk(i_clk)
+  );
+
+  mrm_dpc_tests_size #(
+      .NS(NS),
+      .NC(NC)
+  ) u_size (
+      .i_clk(i_clk)
+  );
+
   // ---------------------------------------------------------------------------
   // Test selection, watchdog and summary
   // ---------------------------------------------------------------------------
@@ -326,8 +341,8 @@ module tb_dpc;
     dpc_ref_reset(NS, NC);
     dpc_plant_init(NS, NC, seed);
     u_axi.draw_timing();
-    $display("test %s seed %0d budget %0d cycles, bus delay up to %0d, ready %0d%%", test_name,
-             seed, budget, u_axi.max_valid_delay, u_axi.ready_percent);
+    $display("test %s seed %0d budget %0d cycles, bus delay up to %0d, ready %0d%%, NS %0d NC %0d",
+             test_name, seed, budget, u_axi.max_valid_delay, u_axi.ready_percent, NS, NC);
 
     u_lib.reset_dut(8);
     if (u_regs.own_test(test_name)) u_regs.run(test_name);
@@ -335,6 +350,8 @@ module tb_dpc;
     else if (u_cap.own_test(test_name)) u_cap.run(test_name);
     else if (u_thr.own_test(test_name)) u_thr.run(test_name);
     else if (u_random.own_test(test_name)) u_random.run(test_name);
+    else if (u_ramp.own_test(test_name)) u_ramp.run(test_name);
+    else if (u_size.own_test(test_name)) u_size.run(test_name);
     else check(0, $sformatf("unknown test %s", test_name));
     u_lib.wait_cycles(50);
     finish_test();
