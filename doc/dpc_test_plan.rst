@@ -11,7 +11,8 @@ DPC Test Plan
 ==========================
 
 The DPC is verified at the top level by the testbench ``tb_dpc``, which runs
-``mrm_dpc_top`` with NS = 8 and NC = 16. Every rule is taken from the DPC
+``mrm_dpc_top`` with NS = 8 and NC = 16 and, in a second build, with NS = 4
+and NC = 8 (section 10.2). Every rule is taken from the DPC
 Block Specification and the DPC Interface Specification, and no expected
 value is read from the design.
 
@@ -330,3 +331,90 @@ make it fail, run by ``make formal-controls`` (Formal Proofs, section 14).
 The pattern is proved at reduced widths only (W = 7 with ``FORMAL_ALL=1``),
 and the release timing is checked only while HOLD and RELEASE.INTERVAL keep
 the values that they had at the last attack.
+
+10 Load Ramps and the Second Size
+=================================
+
+10.1 Load ramps
+---------------
+
+The test ``load_ramp`` takes every cluster from no work to full work at once,
+as ``dpc_first_droop`` does, but the plant moves each workload linearly over
+the rise time given by ``+RISE_NS`` (the plant parameter ``workload_ramp``,
+0 for a step). The burst runs twice from the same idle state, first with
+CTRL.DROOP_EN clear and then with it set. Every sensor is enabled, each
+cluster watches the sensor of its own region, HOLD is 200 and RELEASE is 8
+levels per 16 cycles.
+
+The first-droop minimum is the lowest die voltage from the start of the ramp
+to 100 cycles after its end. The thresholds of the second run come from the
+first. TH1 is 2 codes above the lowest sensor code seen in that window, and
+TH2 and TH3 are 1 and 2 codes below TH1. For rise times of 10 ns and more the
+plant does not ring below its loaded level, so these thresholds lie above the
+loaded sensor codes and the droop path keeps throttling after the ramp.
+
+The testbench counts plant steps from the start of the ramp. The first blocked
+cycle is the first step that draws a low issue enable. The droop path is
+taken to respond before the minimum when that step is no later than the step
+of the minimum of the run without it, and the minimum with the droop path
+must then be higher. Otherwise both runs draw the same load up to that
+minimum, and the minimum with the droop path must not be higher than without
+it. The lines and the results of the last run are listed below, with the
+idle die at 0.7958 V and the loaded die at 0.7557 V in every line.
+
+=======================  ======  ======================  ======================  =======  ======
+Line                     Rise    Minimum without         Minimum with            Blocked  Result
+=======================  ======  ======================  ======================  =======  ======
+``dpc_load_ramp_10ns``   10 ns   0.7681 V at step 4      0.7671 V at step 18     step 6   pass
+``dpc_load_ramp_50ns``   50 ns   0.7689 V at step 119    0.7630 V at step 50     step 19  fail
+``dpc_load_ramp_200ns``  200 ns  0.7684 V at step 173    0.7635 V at step 74     step 70  fail
+=======================  ======  ======================  ======================  =======  ======
+
+At 10 ns the response comes two steps after the minimum. At 50 and 200 ns it
+comes well before it, yet the minimum is 5.9 and 4.9 mV lower with the droop
+path, so both lines are known issues. The blocked cycles of the pattern switch
+each throttled cluster on and off from cycle to cycle, which changes the rail
+current by about one cluster current (11 A) at a time. The package of the
+plant resonates with the die at 100 MHz (3.6 cycles), and this switching
+swings the die by up to 30 mV between cycles, so its lowest points fall under
+the ramp's own minimum. The same ring lowers the lowest die voltage of the
+whole 10 ns run from 0.7557 V to 0.7483 V. Whether a die with the local
+decoupling of real clusters rings in the same way was not examined.
+
+10.2 Second size
+----------------
+
+NS and NC are parameters of ``tb_dpc`` with the release values 8 and 16, and
+the lines below build it with ``-GNS=4,-GNC=8`` in their source list. The
+block, the drivers, the model checker and the port checker take the same
+values, and the C model and the plant are reset with them.
+
+The test ``size_map`` checks that the bench parts and the model run at the
+built size and that the port checker judged the outputs. It checks that the
+registers of a sensor at or above NS and of a cluster at or above NC answer
+DECERR to reads and writes, that the bits above the size read zero in SNS_EN,
+CLASS_MAP, IRQ_EN and the MASK fields, and that stale sensors latch causes
+and STATUS bits below NS only (DPC Interface Specification, section 2). It
+also runs at the release size as ``dpc_size_map``.
+
+The lines at NS = 4 and NC = 8 and the results of the last run are listed
+below. Every line compared the outputs with the C model in every cycle and
+found no mismatch.
+
+=============================  ====  ====================================================
+Line                           Seed  Result
+=============================  ====  ====================================================
+``dpc_ns4_nc8_regs``           401   Reset values, ranges and map, 3,562 checks
+``dpc_ns4_nc8_size_map``       402   Map above the size, 881 cycles judged by the port
+                                     checker
+``dpc_ns4_nc8_droop_latency``  403   3 edges to the level and to the first blocked cycle
+                                     at 256, 60 trials
+``dpc_ns4_nc8_dp1``            404   Enabled clusters at most 0.844 from the mean
+``dpc_ns4_nc8_pl1``            405   AVG_LONG 0.004% under PL1 (55.43 W, offered 72.05 W)
+``dpc_ns4_nc8_pl2``            406   AVG_SHORT at most 0.93% over PL2 (48.07 W)
+``dpc_ns4_nc8_drain``          407   Drain from 256 and from the safe demand to OFF
+``dpc_ns4_nc8_random_1``       408   Sensors and telemetry driven directly, 300,627
+                                     cycles, 2,806 writes and 22,857 reads compared
+``dpc_ns4_nc8_random_2``       409   Sensors and telemetry from the plant, 300,520
+                                     cycles, 2,795 writes and 16,795 reads compared
+=============================  ====  ====================================================

@@ -323,6 +323,8 @@ reported no mismatch.
 | Short average, burst 50% over PL2 (39.9 W to 138.7 W, PL2 92.5 W), after 3 short time constants | over PL2 by no more than 2% | +0.44% | `make test` (`dpc_pl2`) |
 | The same targets with 1, 4 and 16 clusters in class 0 and with an empty class, one coefficient set | as above | PL1 within 0.002%, PL2 at most 0.68% over | `make test` (`dpc_dp4`) |
 | First-droop minimum of an all-cluster burst from idle, without and with the droop path | reported only | 0.7228 V both, 32.9 mV below the loaded level | `make test` (`dpc_first_droop`) |
+| First-droop minimum of an all-cluster load ramp from idle over 10, 50 and 200 ns, without and with the droop path | reported, and higher with the droop path wherever its first blocked cycle comes before the minimum | 10 ns: 0.7681 V without, 0.7671 V with, response after the minimum. 50 ns: 0.7689 V and 0.7630 V, 200 ns: 0.7684 V and 0.7635 V, both missed (see known issues) | `make test` (`dpc_load_ramp_*`) |
+| Top-level tests at NS = 4 and NC = 8 (registers and map, droop latency, pattern spread, PL1, PL2, drain, two random runs) against the C model at that size | as at the release size | 9 of 9 pass, no mismatch, 3 and 3 edges, PL1 -0.004%, PL2 +0.93% at most | `make test` (`dpc_ns4_nc8_*`) |
 | Synthesis at 2.78 ns, ASAP7 slow corner, by the tool's layout estimate | no negative slack | +44 ps, 33,934 cells, 6,165 registers, 4,584 um2 | `make synth-dpc` |
 | Line coverage of the DPC's RTL and the shared wrappers, whole test list | printed, gated at 90% from the DPC's closure | 99.9% (926 of 927) | `make coverage` |
 | Branch coverage of the same | as above | 99.2% (371 of 374) | `make coverage` |
@@ -407,9 +409,10 @@ also list weaknesses that no failing test line shows.
 
 | Item | Reason |
 |---|---|
-| First droop of an instant load step | The first droop of a load step with no rise time reaches its minimum 2.8 ns after the step, before any three-edge response. `dpc_first_droop` measures 0.7228 V with and without the droop path. No test yet measures a load ramp, where the droop path acts. |
+| First droop of an instant load step | The first droop of a load step with no rise time reaches its minimum 2.8 ns after the step, before any three-edge response. `dpc_first_droop` measures 0.7228 V with and without the droop path. |
+| Droop path on a ramped load | With the load ramped over 50 and 200 ns the droop path blocks clusters well before the first-droop minimum, yet the minimum is 5.9 and 4.9 mV lower with it (`dpc_load_ramp_50ns`, `dpc_load_ramp_200ns`). The blocked cycles of the pattern switch the throttled clusters on and off from cycle to cycle, and the plant's package, resonant with the die at 100 MHz, rings by up to 30 mV between cycles. Whether a die with the local decoupling of real clusters rings the same way was not examined (DPC Test Plan, section 10.1). |
 | Gate-level tests | The netlist runs keep every check made at the ports, the cycle-by-cycle comparison with the C model included, but the assertions inside the RTL units do not run on a netlist. The layout was made at NS = 8 and NC = 16 only. |
-| Sizes under test | The top-level testbench runs at NS = 8 and NC = 16 only. The register-file and throttle benches also run at smaller sizes. |
+| Sizes under test | The top-level testbench runs at NS = 8 and NC = 16 and, for nine lines, at NS = 4 and NC = 8. No other size runs at the top level. The register-file and throttle benches also run at smaller sizes. |
 | Coverage gate | The DPC's line and branch coverage is measured and printed by `make coverage` but not yet gated at 90%. |
 | Testbench clock | The regulator's bench had a race at time zero under Verilator (a falling clock edge before reset), now fixed. The DPC benches start their clocks the same way, and no such race has been seen in them, but they were not changed. |
 ## Release
