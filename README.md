@@ -333,8 +333,10 @@ reported no mismatch.
 
 The first droop of a load step with no rise time reaches its minimum one
 plant step (2.8 ns) after the step, a quarter period of the 100 MHz die
-resonance, before any response of three clock edges can act. The droop path
-acts on the later part of the ring and on slower load ramps. The synthesis
+resonance, before any response of three clock edges can act. On load ramps
+of 50 and 200 ns the droop path responds before the minimum, but the switching
+of its blocked cycles rings the package and lowers the minimum (see known
+issues). The synthesis
 figure is an estimate. Its latest path runs from `i_rst_n` through the reset
 gating of the bus slave to the AXI ready outputs, inside the port budgets.
 The routed figures follow.
