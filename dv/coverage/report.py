@@ -6,9 +6,8 @@
 
 Prints one table row per RTL file of BLOCK (regulator, the default, or dpc),
 the exclusions with their counts and one verdict line per check (PASS or
-FAIL, then the check name). For the DPC the figures are printed and the 90%
-targets are reported as met or not without failing, but data that cannot be
-read still fails.
+FAIL, then the check name). Both blocks are held to 90% of lines and
+branches and to every cover point of their test plan.
 """
 
 import os
@@ -19,7 +18,8 @@ BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 TARGET = 90.0
 
 # Cover points of these testbench folders must all be in the block's test
-# plan. The formal benches carry cover statements of their own.
+# plan, and only these count for it, because the two benches share some
+# names. The formal benches carry cover statements of their own.
 OWNED_DIRS = {"regulator": ("dv/tb/", "dv/unit/"), "dpc": ("dv/dpc/",)}
 
 # Generic wrappers that both blocks use
@@ -153,15 +153,15 @@ def cover_results(points, names, owned_dirs):
     groups = {}
     owned = set()
     for point in points:
-        if point.get("f", "").startswith(owned_dirs) and point.get("t") == "user":
-            owned.add(point["o"])
+        if not point.get("f", "").startswith(owned_dirs):
+            continue
         if point.get("t") == "user":
+            owned.add(point["o"])
             user[point["o"]] = user.get(point["o"], 0) + point["count"]
         elif point.get("t") == "covergroup":
             parts = point["h"].split(".")
             key = f"{parts[0]}.{parts[1]}"
-            if point.get("f", "").startswith(owned_dirs):
-                owned.add(key)
+            owned.add(key)
             bins = groups.setdefault(key, {})
             bins[parts[2]] = bins.get(parts[2], 0) + point["count"]
     for name in names:
@@ -205,7 +205,6 @@ def main():
         print(__doc__)
         return 2
     verdicts = []
-    gated = block == "regulator"
 
     rtl_files = {}
     for name in sorted(os.listdir(rtl_dir)):
@@ -323,18 +322,9 @@ def main():
                 f"cover points {cover_hit} of {len(results)} hit")]
     targets += [(ok, f"cover {name} ({text})") for ok, name, text in results]
     print()
-    if gated:
-        verdicts += targets
-    else:
-        # Missing data still fails, the figures are printed against the target
-        if totals[1] == 0 or totals[3] == 0:
-            verdicts.append((False, f"{block} data: no line or branch point"))
-        for ok, text in targets:
-            print(f"{block.upper()} {'met' if ok else 'below target'}: {text}")
+    verdicts += targets
     for ok, text in verdicts:
         print(f"{'PASS' if ok else 'FAIL'} {text}")
-    if not verdicts:
-        print(f"PASS {block} figures printed")
     return 0 if all(ok for ok, _ in verdicts) else 1
 
 

@@ -66,7 +66,6 @@ else
   grep -E '^(PASS|FAIL) ' "$report/report.txt" >> "$verdicts"
   [[ $rc -eq 0 ]] || echo "FAIL report exit code $rc" >> "$verdicts"
 
-  # The DPC's figures are printed, and fail only when they cannot be made
   echo
   echo "DPC coverage"
   python3 "$root/dv/coverage/report.py" "$report/merged.dat" "$dpc_exclusions" "$dpc_plan" \
@@ -78,7 +77,8 @@ else
 fi
 
 # Every section of the report must have given its verdict
-for section in "line total" "branch total" "cover points"; do
+for section in "line total" "branch total" "cover points" "dpc line total" "dpc branch total" \
+  "dpc cover points"; do
   grep -qE "^(PASS|FAIL) $section" "$verdicts" ||
     echo "FAIL $section: no figure" >> "$verdicts"
 done
