@@ -1052,6 +1052,22 @@ int32_t dpc_ref_commits(void) { return (int32_t)cur.commits; }
 int32_t dpc_ref_committed(void) { return cur.committed; }
 int32_t dpc_ref_commit_kind(void) { return cur.commit_kind; }
 
+// Target of cluster c for the next edge
+static uint32_t target_of(const state_t *s, int c)
+{
+  uint32_t target = 0;
+  if (s->state == DPC_STATE_ON) {
+    target = droop_level(s, c);
+    if (s->cap_level[c] > target) target = s->cap_level[c];
+    if (s->alert_stage[1] && (s->ctrl & CTRL_ALERT_EN) && s->alert_level > target)
+      target = s->alert_level;
+    if (field(s->cluster[c], 16, 9) > target) target = field(s->cluster[c], 16, 9);
+  } else if (s->state == DPC_STATE_DRAIN) {
+    target = droop_level(s, c);
+  }
+  return target;
+}
+
 int64_t dpc_ref_get(const char *name, int32_t index)
 {
   const state_t *s = &cur;
@@ -1076,19 +1092,7 @@ int64_t dpc_ref_get(const char *name, int32_t index)
   if (!strcmp(name, "cluster_sev")) return s->cluster_sev[c];
   if (!strcmp(name, "blocked")) return (int64_t)s->blocked[c];
   if (!strcmp(name, "level")) return s->level[c];
-  if (!strcmp(name, "target")) {
-    uint32_t target = 0;
-    if (s->state == DPC_STATE_ON) {
-      target = droop_level(s, c);
-      if (s->cap_level[c] > target) target = s->cap_level[c];
-      if (s->alert_stage[1] && (s->ctrl & CTRL_ALERT_EN) && s->alert_level > target)
-        target = s->alert_level;
-      if (field(s->cluster[c], 16, 9) > target) target = field(s->cluster[c], 16, 9);
-    } else if (s->state == DPC_STATE_DRAIN) {
-      target = droop_level(s, c);
-    }
-    return target;
-  }
+  if (!strcmp(name, "target")) return target_of(s, c);
   if (!strcmp(name, "sev")) return present_sev(s, i);
   if (!strcmp(name, "sns_stale")) return sensor_stale(s, i);
   if (!strcmp(name, "min_code")) return s->min_code[i];
@@ -1111,4 +1115,56 @@ int64_t dpc_ref_get(const char *name, int32_t index)
 
   fprintf(stderr, "dpc_ref_get: unknown name %s\n", name);
   return -1;
+}
+
+int64_t dpc_ref_peek(int32_t item, int32_t index)
+{
+  const state_t *s = &cur;
+  int            c = index < 0 ? 0 : index >= DPC_NC_MAX ? DPC_NC_MAX - 1 : index;
+  int            i = index < 0 ? 0 : index >= DPC_NS_MAX ? DPC_NS_MAX - 1 : index;
+  int            k = index & 3;
+  int            unused;
+
+  switch (item) {
+  case DPC_PEEK_REG:
+    return addr_mapped((uint32_t)index & 0xFFC, &unused) ? read_value(s, (uint32_t)index & 0xFFC) : 0;
+  case DPC_PEEK_RESET_DONE:     return s->rst_sync[1];
+  case DPC_PEEK_STATE:          return s->state;
+  case DPC_PEEK_CAUSE:          return s->cause;
+  case DPC_PEEK_ALERT_SYNC:     return s->alert_stage[1];
+  case DPC_PEEK_TARGET:         return target_of(s, c);
+  case DPC_PEEK_DROOP_LEVEL:    return droop_level(s, c);
+  case DPC_PEEK_CAP_LEVEL:      return s->cap_level[c];
+  case DPC_PEEK_LEVEL:          return s->level[c];
+  case DPC_PEEK_HOLD_CNT:       return s->hold_cnt[c];
+  case DPC_PEEK_CLUSTER_SEV:    return s->cluster_sev[c];
+  case DPC_PEEK_SEV:            return present_sev(s, i);
+  case DPC_PEEK_SNS_STALE:      return sensor_stale(s, i);
+  case DPC_PEEK_SNS_VALID:      return s->sns_valid_r[i];
+  case DPC_PEEK_SAMPLE_SEV:     return sample_sev(s, i);
+  case DPC_PEEK_TLM_STALE:      return tlm_stale(s);
+  case DPC_PEEK_SINCE:          return s->since;
+  case DPC_PEEK_HOLD_FULL:      return s->hold_full;
+  case DPC_PEEK_LAUNCHES:       return (int64_t)s->launches;
+  case DPC_PEEK_OVERRUNS:       return s->overruns;
+  case DPC_PEEK_COMMITTED:      return s->committed;
+  case DPC_PEEK_COMMIT_KIND:    return s->commit_kind;
+  case DPC_PEEK_OP_STALE:       return s->op.stale;
+  case DPC_PEEK_OP_CLASS_MAP:   return s->op.class_map;
+  case DPC_PEEK_OP_CEIL:        return s->op.ceil[k];
+  case DPC_PEEK_OP_SAFE_DEMAND: return s->op.safe_demand;
+  case DPC_PEEK_OP_CTRL:        return s->op.ctrl;
+  case DPC_PEEK_CAP_DEMAND:     return s->cap_demand;
+  case DPC_PEEK_PL1_DEMAND:     return s->pl_demand[0];
+  case DPC_PEEK_PL2_DEMAND:     return s->pl_demand[1];
+  case DPC_PEEK_ICC_DEMAND:     return s->icc_demand;
+  case DPC_PEEK_DMAX:           return s->dmax;
+  case DPC_PEEK_PL1_INTEG:      return s->integ[0];
+  case DPC_PEEK_PL2_INTEG:      return s->integ[1];
+  case DPC_PEEK_ENERGY:         return (int64_t)s->energy;
+  case DPC_PEEK_ENERGY_SNAP:    return s->energy_snap;
+  default:
+    fprintf(stderr, "dpc_ref_peek: unknown item %d\n", item);
+    return -1;
+  }
 }

@@ -92,6 +92,54 @@ int32_t dpc_ref_commit_kind(void);
 int64_t dpc_ref_get(const char *name, int32_t index);
 
 // -----------------------------------------------------------------------------
+// Values for the cover points
+// -----------------------------------------------------------------------------
+// dpc_ref_peek reads one value after the last edge by number, without the
+// name look-up of dpc_ref_get, because the cover points read about a hundred
+// values every cycle. index selects the register address (DPC_PEEK_REG),
+// sensor, cluster or class. The op values are the operand copy of the update
+// launched last, which after a commit edge is the update just committed.
+enum {
+  DPC_PEEK_REG,            // register value as a read returns it, no side effect
+  DPC_PEEK_RESET_DONE,     // internal reset released
+  DPC_PEEK_STATE,
+  DPC_PEEK_CAUSE,
+  DPC_PEEK_ALERT_SYNC,
+  DPC_PEEK_TARGET,         // [c] target for the next edge
+  DPC_PEEK_DROOP_LEVEL,    // [c]
+  DPC_PEEK_CAP_LEVEL,      // [c]
+  DPC_PEEK_LEVEL,          // [c]
+  DPC_PEEK_HOLD_CNT,       // [c]
+  DPC_PEEK_CLUSTER_SEV,    // [c]
+  DPC_PEEK_SEV,            // [s] present severity
+  DPC_PEEK_SNS_STALE,      // [s]
+  DPC_PEEK_SNS_VALID,      // [s] registered valid bit
+  DPC_PEEK_SAMPLE_SEV,     // [s] severity of the registered code, enabled or not
+  DPC_PEEK_TLM_STALE,
+  DPC_PEEK_SINCE,
+  DPC_PEEK_HOLD_FULL,
+  DPC_PEEK_LAUNCHES,
+  DPC_PEEK_OVERRUNS,
+  DPC_PEEK_COMMITTED,
+  DPC_PEEK_COMMIT_KIND,
+  DPC_PEEK_OP_STALE,
+  DPC_PEEK_OP_CLASS_MAP,
+  DPC_PEEK_OP_CEIL,        // [class]
+  DPC_PEEK_OP_SAFE_DEMAND,
+  DPC_PEEK_OP_CTRL,
+  DPC_PEEK_CAP_DEMAND,
+  DPC_PEEK_PL1_DEMAND,
+  DPC_PEEK_PL2_DEMAND,
+  DPC_PEEK_ICC_DEMAND,
+  DPC_PEEK_DMAX,
+  DPC_PEEK_PL1_INTEG,
+  DPC_PEEK_PL2_INTEG,
+  DPC_PEEK_ENERGY,
+  DPC_PEEK_ENERGY_SNAP
+};
+int64_t dpc_ref_peek(int32_t item, int32_t index);
+
+// -----------------------------------------------------------------------------
 // Plant
 // -----------------------------------------------------------------------------
 // dpc_plant_init sets the default parameters and seeds every noise source.

@@ -50,6 +50,51 @@ package mrm_dpc_dpi_pkg;
     input int    index
   );
 
+  // Values for the cover points, in the order of the C enumeration
+  typedef enum int {
+    PEEK_REG,
+    PEEK_RESET_DONE,
+    PEEK_STATE,
+    PEEK_CAUSE,
+    PEEK_ALERT_SYNC,
+    PEEK_TARGET,
+    PEEK_DROOP_LEVEL,
+    PEEK_CAP_LEVEL,
+    PEEK_LEVEL,
+    PEEK_HOLD_CNT,
+    PEEK_CLUSTER_SEV,
+    PEEK_SEV,
+    PEEK_SNS_STALE,
+    PEEK_SNS_VALID,
+    PEEK_SAMPLE_SEV,
+    PEEK_TLM_STALE,
+    PEEK_SINCE,
+    PEEK_HOLD_FULL,
+    PEEK_LAUNCHES,
+    PEEK_OVERRUNS,
+    PEEK_COMMITTED,
+    PEEK_COMMIT_KIND,
+    PEEK_OP_STALE,
+    PEEK_OP_CLASS_MAP,
+    PEEK_OP_CEIL,
+    PEEK_OP_SAFE_DEMAND,
+    PEEK_OP_CTRL,
+    PEEK_CAP_DEMAND,
+    PEEK_PL1_DEMAND,
+    PEEK_PL2_DEMAND,
+    PEEK_ICC_DEMAND,
+    PEEK_DMAX,
+    PEEK_PL1_INTEG,
+    PEEK_PL2_INTEG,
+    PEEK_ENERGY,
+    PEEK_ENERGY_SNAP
+  } peek_e;
+
+  import "DPI-C" function longint dpc_ref_peek(
+    input int item,
+    input int index
+  );
+
   // ---------------------------------------------------------------------------
   // Plant
   // ---------------------------------------------------------------------------

@@ -5,6 +5,7 @@ dv/bench/mrm_axil_master.sv
 dv/dpc/tb/mrm_dpc_drivers.sv
 dv/dpc/tb/mrm_dpc_model_checker.sv
 dv/dpc/tb/mrm_dpc_port_checker.sv
+dv/dpc/tb/mrm_dpc_cover.sv
 dv/dpc/tb/mrm_dpc_test_lib.sv
 dv/dpc/tb/mrm_dpc_tests_regs.sv
 dv/dpc/tb/mrm_dpc_tests_droop.sv

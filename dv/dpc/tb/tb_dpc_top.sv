@@ -160,6 +160,28 @@ module tb_dpc;
       .o_irq         (o_irq)
   );
 
+  mrm_dpc_cover #(
+      .NS(NS),
+      .NC(NC)
+  ) u_cover (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_axil_awvalid(i_axil_awvalid),
+      .o_axil_awready(o_axil_awready),
+      .i_axil_awaddr (i_axil_awaddr),
+      .o_axil_bvalid (o_axil_bvalid),
+      .i_axil_bready (i_axil_bready),
+      .o_axil_bresp  (o_axil_bresp),
+      .i_axil_arvalid(i_axil_arvalid),
+      .o_axil_arready(o_axil_arready),
+      .i_axil_araddr (i_axil_araddr),
+      .o_axil_rvalid (o_axil_rvalid),
+      .i_axil_rready (i_axil_rready),
+      .o_axil_rdata  (o_axil_rdata),
+      .o_axil_rresp  (o_axil_rresp),
+      .o_level       (o_level)
+  );
+
   // ---------------------------------------------------------------------------
   // Bus master, drivers and tests
   // ---------------------------------------------------------------------------
