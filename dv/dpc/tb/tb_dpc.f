@@ -12,4 +12,5 @@ dv/dpc/tb/mrm_dpc_tests_droop.sv
 dv/dpc/tb/mrm_dpc_tests_cap.sv
 dv/dpc/tb/mrm_dpc_tests_throttle.sv
 dv/dpc/tb/mrm_dpc_tests_random.sv
+dv/dpc/tb/mrm_dpc_tests_cover.sv
 dv/dpc/tb/tb_dpc_top.sv

@@ -269,6 +269,13 @@ module tb_dpc;
       .i_clk(i_clk)
   );
 
+  mrm_dpc_tests_cover #(
+      .NS(NS),
+      .NC(NC)
+  ) u_tests_cover (
+      .i_clk(i_clk)
+  );
+
   // ---------------------------------------------------------------------------
   // Test selection, watchdog and summary
   // ---------------------------------------------------------------------------
@@ -321,6 +328,7 @@ module tb_dpc;
     else if (u_cap.own_test(test_name)) u_cap.run(test_name);
     else if (u_thr.own_test(test_name)) u_thr.run(test_name);
     else if (u_random.own_test(test_name)) u_random.run(test_name);
+    else if (u_tests_cover.own_test(test_name)) u_tests_cover.run(test_name);
     else check(0, $sformatf("unknown test %s", test_name));
     u_lib.wait_cycles(50);
     finish_test();
