@@ -32,7 +32,10 @@ Part                        Function
                             behind the ports, and compares ``o_level``,
                             ``o_issue_en`` and ``o_irq`` in every cycle and
                             every read and write response
-``mrm_dpc_port_checker``    Concurrent assertions on the ports of the top
+``mrm_dpc_port_checker``    Concurrent assertions and cover points on the ports
+                            of the top
+``mrm_dpc_cover``           Cover points on the ports, the bus responses and
+                            the state of the C model
 ``mrm_dpc_test_lib``        Register access, set-ups and measurements
 ``mrm_dpc_tests_*``         The tests, by group
 ==========================  ===================================================
@@ -81,6 +84,7 @@ Reset in mid-traffic                IS 6          ``dpc_reset_traffic``
 Access in the first cycle           IS 6          ``dpc_first_access``
 Droop latency                       BS 4.4        ``dpc_droop_latency``
 Thresholds, offsets, masks          BS 4.1, 4.3   ``dpc_severity``
+Sensor and droop-path enables       BS 4.2, 4.5   ``dpc_droop_off``, ``dpc_random_*``
 Severity map                        BS 4.3        ``dpc_severity``, ``dpc_droop_latency``
 Stale sensors                       BS 4.2        ``dpc_stale``, ``dpc_causes``
 Telemetry capture and interval      BS 5.1        ``dpc_tlm_hold``, ``dpc_dp5``
@@ -91,7 +95,8 @@ Power, energy, averages             BS 6.2        ``dpc_limiter``, ``dpc_dp5``, 
 PI limiters                         BS 6.3, 6.4   ``dpc_limiter``, ``dpc_pl1``, ``dpc_pl2``,
                                                   ``dpc_dp3``
 Current limiter                     BS 6.5        ``dpc_icc``
-Class split                         BS 6.6        ``dpc_dp4``, ``dpc_tlm_stale``, ``dpc_icc``
+Class split                         BS 6.6        ``dpc_split``, ``dpc_dp4``, ``dpc_tlm_stale``,
+                                                  ``dpc_icc``
 Enable, drain and OFF               BS 7.1        ``dpc_drain``, ``dpc_floor``
 Alert                               BS 7.2        ``dpc_alert``
 Software floor                      BS 7.2        ``dpc_floor``
@@ -108,7 +113,10 @@ gains, and compares them with the registers after every update. The random
 tests change modes, class maps, thresholds, exponents, enables,
 strobe spacing and alert while traffic runs. Odd seeds drive the sensors
 and telemetry from the plant with random workloads, and even seeds drive
-them directly.
+them directly. ``dpc_split`` runs split-only updates of the safe demand over
+maps with a class of one cluster, an empty class and random ceilings, and
+compares every level, CAP_DEMAND and DMAX with the split rule of the Block
+Specification, section 6.6, computed with plain division.
 
 3 Invariants
 ============
@@ -213,8 +221,11 @@ from idle, with and without the droop path
 6 Cover Points
 ==============
 
-The port checker carries the cover points below. They are counted when the
-list runs in Verilator with user coverage.
+Cover points are counted when the list runs in Verilator with user coverage.
+``make coverage`` fails when any point of this section is not hit, and when
+the testbench holds a point that this section does not list. The tests named
+for each point hit it in the last run. The port checker carries the points
+below, which read the ports alone.
 
 ==========================  ==================================================  ======================
 Cover point                 Event                                               Tests
@@ -233,6 +244,140 @@ Cover point                 Event                                               
 ``c_reset_in_transfer``     Reset asserted while a request is valid             ``dpc_reset_traffic``
 ``c_first_cycle_access``    A read taken in the first cycle after the release   ``dpc_first_access``
 ==========================  ==================================================  ======================
+
+The cover module ``mrm_dpc_cover`` carries the other points. It reads the
+ports, the bus responses and the state of the C model, and reads no signal
+inside the block. It finds its events at the falling clock edge, after the
+model checker has stepped the model, so that the model state it reads is
+that of the edge just stepped, two edges behind the ports. A point on the
+model counts only once the model's internal reset has been released for two
+edges. The droop-path points are listed below.
+
+==============================  ================================================  ======================
+Cover point                     Event                                             Tests
+==============================  ================================================  ======================
+``c_cluster_sev1``              A cluster at severity 1 in ON                     ``dpc_droop_latency``,
+                                                                                  ``dpc_severity``
+``c_cluster_sev2``              A cluster at severity 2 in ON                     ``dpc_droop_latency``,
+                                                                                  ``dpc_severity``
+``c_cluster_sev3``              A cluster at severity 3 in ON                     ``dpc_droop_latency``,
+                                                                                  ``dpc_severity``
+``c_sensor_stale``              A sensor becomes stale                            ``dpc_stale``,
+                                                                                  ``dpc_causes``
+``c_sensor_stale_recovered``    A stale sensor stops being stale while enabled,   ``dpc_stale``,
+                                with its timeout unchanged                        ``dpc_causes``
+``c_stale_severity``            A stale sensor with no valid sample at a present  ``dpc_stale``
+                                severity above 0 in ON
+``c_sensor_ignored``            A valid sample at a severity above 0 of a         ``dpc_droop_off``,
+                                disabled sensor or with the droop path off, in    ``dpc_random_1``
+                                ON
+==============================  ================================================  ======================
+
+The points of the bus, the registers and the causes are listed below. A
+write is refused for a read-only register, a field range or the threshold
+order, as the DPC Interface Specification, section 2, gives them.
+
+==============================  ================================================  ======================
+Cover point                     Event                                             Tests
+==============================  ================================================  ======================
+``c_slverr_read_only``          SLVERR for a write to a read-only register        ``dpc_regs``
+``c_slverr_range``              SLVERR for a field out of its range               ``dpc_regs``
+``c_slverr_order``              SLVERR for a THRESH write out of order            ``dpc_regs``
+``c_decerr_write``              A write answered with DECERR                      ``dpc_regs``
+``c_peak_curr_clear``           PEAK_CURR cleared from a value above 0            ``dpc_tlm_hold``
+``c_sns_stat_read``             A SNS_STAT read with a MIN and an EVENTS count    ``dpc_sns_stat``
+                                above 0
+``c_energy_carry_read``         An ENERGY_HI read whose snapshot is below the     ``dpc_dp5``
+                                present high word, so the low word carried
+                                between the ENERGY_LO read and it
+``c_blocked_read``              A BLOCKED_LO read of a count above 0              ``dpc_snapshot``,
+                                                                                  ``dpc_dp5``
+``c_reset_throttled``           Reset asserted while a cluster is throttled       ``dpc_reset_alone``,
+                                                                                  ``dpc_reset_traffic``
+``c_cause_sns_stale_set``       A SNS_STALE cause latched                         ``dpc_causes``
+``c_cause_sns_stale_clear``     A SNS_STALE cause cleared by a CAUSE write        ``dpc_causes``
+``c_cause_sev3_set``            The SEV3 cause latched                            ``dpc_causes``
+``c_cause_sev3_clear``          The SEV3 cause cleared                            ``dpc_causes``
+``c_cause_tlm_stale_set``       The TLM_STALE cause latched                       ``dpc_cause_cap``,
+                                                                                  ``dpc_tlm_stale``
+``c_cause_tlm_stale_clear``     The TLM_STALE cause cleared                       ``dpc_cause_cap``
+``c_cause_overrun_set``         The OVERRUN cause latched                         ``dpc_cause_cap``,
+                                                                                  ``dpc_tlm_hold``
+``c_cause_overrun_clear``       The OVERRUN cause cleared                         ``dpc_cause_cap``
+``c_cause_pl1_set``             The PL1 cause latched                             ``dpc_limiter``,
+                                                                                  ``dpc_pl1``
+``c_cause_pl1_clear``           The PL1 cause cleared                             ``dpc_cause_cap``
+``c_cause_pl2_set``             The PL2 cause latched                             ``dpc_limiter``,
+                                                                                  ``dpc_pl2``
+``c_cause_pl2_clear``           The PL2 cause cleared                             ``dpc_cause_cap``
+``c_cause_icc_set``             The ICC cause latched                             ``dpc_icc``,
+                                                                                  ``dpc_cause_cap``
+``c_cause_icc_clear``           The ICC cause cleared                             ``dpc_cause_cap``
+``c_cause_alert_set``           The ALERT cause latched                           ``dpc_alert``,
+                                                                                  ``dpc_causes``
+``c_cause_alert_clear``         The ALERT cause cleared                           ``dpc_alert``,
+                                                                                  ``dpc_causes``
+==============================  ================================================  ======================
+
+The points of the telemetry and the power cap are listed below. The class
+points take the class map and ceilings of the committed update and its
+demand, and count a class only when its share is above 0.
+
+==============================  ================================================  ======================
+Cover point                     Event                                             Tests
+==============================  ================================================  ======================
+``c_held_strobe_launch``        An update launched from the holding register      ``dpc_tlm_hold``,
+                                                                                  ``dpc_cause_cap``
+``c_tlm_stale_recovered``       Telemetry stale ends at a captured strobe         ``dpc_tlm_stale``
+``c_split_only_update``         A split-only update commits                       ``dpc_tlm_stale``,
+                                                                                  ``dpc_split``
+``c_safe_demand``               An update while stale commits the safe demand,    ``dpc_tlm_stale``,
+                                above 0                                           ``dpc_split``
+``c_pl1_largest``               A strobe update where the PL1 demand is the       ``dpc_limiter``,
+                                largest                                           ``dpc_pl1``
+``c_pl2_largest``               A strobe update where the PL2 demand is the       ``dpc_limiter``,
+                                largest                                           ``dpc_pl2``
+``c_icc_largest``               A strobe update where the current-limiter demand  ``dpc_icc``
+                                is the largest
+``c_integrator_held``           A PI demand at DMAX with its error above 0 and    ``dpc_limiter``,
+                                its integrator unchanged (anti-windup)            ``dpc_cause_cap``
+``c_class_of_one``              A class of one cluster with a share above 0       ``dpc_split``,
+                                                                                  ``dpc_dp4``
+``c_class_of_all``              A class of all NC clusters with a share above 0   ``dpc_pl1``,
+                                                                                  ``dpc_dp4``
+``c_empty_class``               An empty class below a class with a share above   ``dpc_split``,
+                                0                                                 ``dpc_random_1``
+``c_split_remainder``           Levels q and q + 1 in one class                   ``dpc_split``,
+                                                                                  ``dpc_limiter``
+``c_class_map_adopted``         An update commits a class map other than that of  ``dpc_split``,
+                                the update before                                 ``dpc_dp4``
+``c_ceiling_adopted``           An update commits a ceiling other than that of    ``dpc_split``,
+                                the update before                                 ``dpc_dp4``
+``c_write_during_update``       At a commit, CLASS_MAP or a CEIL differs from     ``dpc_dp1``,
+                                the copy of the update, so a write during the     ``dpc_random_1``
+                                sequence waits for the next update
+==============================  ================================================  ======================
+
+The throttle points are listed below.
+
+==============================  ================================================  ======================
+Cover point                     Event                                             Tests
+==============================  ================================================  ======================
+``c_alert_enabled``             Synchronized alert high with ALERT_EN set and     ``dpc_alert``
+                                ALERT_LEVEL above 0, in ON
+``c_alert_disabled``            Synchronized alert high with ALERT_EN clear, in   ``dpc_alert``
+                                ON
+``c_floor_wins``                A floor above 0 and above the droop, cap and      ``dpc_floor``,
+                                alert levels of its cluster, in ON                ``dpc_release``
+``c_attack_in_hold``            A level rises at the edge after a hold step       ``dpc_first_droop``,
+                                                                                  ``dpc_limiter``
+``c_release_to_target``         A fall of less than RELEASE.STEP that ends on a   ``dpc_release``,
+                                target above 0                                    ``dpc_floor``
+``c_droop_in_drain``            A droop level above 0 in DRAIN                    ``dpc_drain``
+``c_drain_reenabled``           DRAIN ended by CTRL.EN, back to ON                ``dpc_drain``
+``c_drain_to_off``              DRAIN ended at level 0, to OFF                    ``dpc_drain``,
+                                                                                  ``dpc_floor``
+==============================  ================================================  ======================
 
 7 Mutant Testing
 ================
@@ -274,22 +419,32 @@ OFF.
 8 Coverage Results
 ==================
 
-``make coverage`` runs the whole test list in Verilator and prints the DPC's
-figures beside the regulator's, counting the DPC's RTL and the shared
-wrappers. They are not yet gated. The figures of the release are listed
-below.
+``make coverage`` runs the whole test list in Verilator and reports the
+DPC's RTL and the shared wrappers beside the regulator's. The DPC is held to
+the goals of the regulator: at least 90% of lines and of branches after the
+exclusions of ``dv/coverage/exclusions_dpc.txt``, and every cover point of
+section 6 hit. A miss of any of them fails the step. The figures below were
+measured by the DPC part of the ``make coverage`` report, over the 44
+``dpc_*`` lines of the list run in Verilator.
 
 ==============================  ==============  =======
 Figure                          Hit             Share
 ==============================  ==============  =======
-Lines                           926 of 927      99.9%
-Branches                        371 of 374      99.2%
-Cover points                    9 of 9          100.0%
+Lines                           926 of 926      100.0%
+Branches                        371 of 373      99.5%
+Cover points                    64 of 64        100.0%
 ==============================  ==============  =======
 
-The line and the three branches not reached are the table entry of the
-reciprocal of 1 in ``mrm_dpc_pkg`` (``dpc_dp4`` runs classes of one cluster, and why the split
-never asks for that entry was not examined) and the saturation branches of
-two throttle counters that only its assertions read (``quiet_r`` and
-``since_step_r``, lines 266 and 271), which 70,000 cycles at level 256 did
-not reach.
+The two branches not reached are the saturation branches of two throttle
+counters that only its assertions read (``quiet_r`` and ``since_step_r``),
+which 70,000 cycles at level 256 did not reach.
+
+One line is excluded. Verilator gives the reciprocal table of the class
+split (``class_recip`` in ``mrm_dpc_pkg``) a single coverage point, placed
+on its first item, the reciprocal of 1. It folds the whole case into one
+expression and adds that expression's count to another counter than the one
+the point reads, as its generated C++ shows, so the point stays at 0 in
+every run although the table is read at every reciprocal step. A class of
+one cluster with a share above 0 is reached (``c_class_of_one``, hit by
+``dpc_split`` and ``dpc_dp4``), and ``dpc_split`` checks its levels against
+the split rule.

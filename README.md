@@ -167,7 +167,7 @@ block runs and differ only in their seed. The regulator's lines are named
 | `make lint` | Verilator `-Wall` and slang on both shipped file lists, `rtl/mrm.f` and `rtl/mrm_dpc.f`, waivers with reasons in `rtl/lint_waivers.vlt` |
 | `make test` | Every line of `dv/tests/cases/tests.txt` (unit benches, the C model tests and top-level tests of both blocks against their plants) in the simulator, in parallel |
 | `make test-verilator` | The same list in Verilator, built once per testbench with coverage on and every line run from its build |
-| `make coverage` | The whole list in Verilator from the same builds, then line and branch coverage of the regulator's RTL and the cover points of its test plan (Test Plan, section 8), failing below 90% of lines or branches or on a cover point not hit. The DPC's figures are printed beside them and fail only when they cannot be measured |
+| `make coverage` | The whole list in Verilator from the same builds, then line and branch coverage of each block's RTL and the cover points of its test plan (Test Plan and DPC Test Plan, section 8), failing below 90% of lines or branches of either block or on a cover point not hit |
 | `make elab` | Elaboration check of both blocks by the synthesis tool: no latch, loop, undriven or multiply driven net |
 | `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` (test bugs applied to a copy, never to the product) for the units listed in `dv/mutants/ci_units.txt`, each against its test, with the equivalence proofs of survivors |
 | `make formal` | SymbiYosys proofs of the divider, bus slave, DPWM phase, hint table, scheduler, event log, phase drive path and protection causes, at small sizes or block size (Formal Proofs, `doc/formal.rst`) |
@@ -314,9 +314,9 @@ reported no mismatch.
 | The same targets with 1, 4 and 16 clusters in class 0 and with an empty class, one coefficient set | as above | PL1 within 0.002%, PL2 at most 0.68% over | `make test` (`dpc_dp4`) |
 | First-droop minimum of an all-cluster burst from idle, without and with the droop path | reported only | 0.7228 V both, 32.9 mV below the loaded level | `make test` (`dpc_first_droop`) |
 | Synthesis at 2.78 ns, ASAP7 slow corner, by the tool's layout estimate | no negative slack | +44 ps, 33,934 cells, 6,165 registers, 4,584 um2 | `make synth-dpc` |
-| Line coverage of the DPC's RTL and the shared wrappers, whole test list | printed, gated at 90% from the DPC's closure | 99.9% (926 of 927) | `make coverage` |
-| Branch coverage of the same | as above | 99.2% (371 of 374) | `make coverage` |
-| Cover points of the DPC Test Plan | every one hit | 9 of 9 | `make coverage` |
+| Line coverage of the DPC's RTL and the shared wrappers after exclusions, the `dpc_*` lines of the list | at least 90% | 100.0% (926 of 926) | `make coverage` (DPC part) |
+| Branch coverage of the same | at least 90% | 99.5% (371 of 373) | `make coverage` (DPC part) |
+| Cover points of the DPC Test Plan | every one hit | 64 of 64 | `make coverage` (DPC part) |
 | Deliberate one-line faults of the DPC units (M31 to M60, test bugs applied to copies) | each caught by its test or proved equivalent, at most two waived | 22 caught, 8 proved equivalent, none waived | `make mutants` |
 
 The first droop of a load step with no rise time reaches its minimum one
@@ -349,7 +349,7 @@ also list weaknesses that no failing test line shows.
 | Gate-level tests check the ports only | Under GATE_LEVEL the checker, the cover points and the latency and compensator comparisons are left out, so the netlist runs check Vout, settling, the status and telemetry reads and the fault causes. |
 | Mutant M10 waived | Its equivalence proof ran past its time limit on a loaded machine since the short-pulse carry joined the DPWM channel, so it is waived with that reason (`dv/mutants/waivers.txt`). |
 | Soft-start timeout at the top level | No top-level test reaches SS_TIMEOUT. The compensator and protection benches and the formal proof of the causes cover it. |
-| Branches not reached | 13 branches of the regulator's RTL are never hit and are not excluded, among them the saturation of the 32-bit phase timers after 11.9 s. In the DPC the saturation branches of two counters that only the assertions of the throttle read are not reached, nor the table entry of the reciprocal of 1, although `dpc_dp4` runs classes of one cluster. Why the class split never asks for that entry was not examined. Runs of known issues are left out of the coverage data. |
+| Branches not reached | 13 branches of the regulator's RTL are never hit and are not excluded, among them the saturation of the 32-bit phase timers after 11.9 s. In the DPC the saturation branches of two counters that only the assertions of the throttle read are not reached. The one coverage point that Verilator gives the reciprocal table of the class split is never counted, because the count goes to another counter, so it is excluded with that reason (`dv/coverage/exclusions_dpc.txt`). Classes of one cluster are split in `dpc_split` and the random tests. Runs of known issues are left out of the coverage data. |
 
 ### DPC
 
@@ -358,7 +358,6 @@ also list weaknesses that no failing test line shows.
 | First droop of an instant load step | The first droop of a load step with no rise time reaches its minimum 2.8 ns after the step, before any three-edge response. `dpc_first_droop` measures 0.7228 V with and without the droop path. No test yet measures a load ramp, where the droop path acts. |
 | Layout | The DPC has been synthesized and timed (+44 ps at 2.78 ns by the synthesis estimate) but not laid out, proved equal after layout or simulated at gate level. |
 | Sizes under test | The top-level testbench runs at NS = 8 and NC = 16 only. The register-file and throttle benches also run at smaller sizes. |
-| Coverage gate | The DPC's line and branch coverage is measured and printed by `make coverage` but not yet gated at 90%. |
 | Testbench clock | The regulator's bench had a race at time zero under Verilator (a falling clock edge before reset), now fixed. The DPC benches start their clocks the same way, and no such race has been seen in them, but they were not changed. |
 ## Release
 
@@ -372,4 +371,4 @@ run on the release 1.1 RTL and are not part of CI.
 
 The DPC is built complete: every unit and feature of its specification is in
 RTL, wired into `mrm_dpc_top` and tested there against its C model and plant.
-Its closure, the coverage gate and the layout, is still to come.
+Its coverage is gated as the regulator's is, and its layout is still to come.
