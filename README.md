@@ -168,7 +168,7 @@ block runs and differ only in their seed. The regulator's lines are named
 | `make lint` | Verilator `-Wall` and slang on both shipped file lists, `rtl/mrm.f` and `rtl/mrm_dpc.f`, waivers with reasons in `rtl/lint_waivers.vlt` |
 | `make test` | Every line of `dv/tests/cases/tests.txt` (unit benches, the C model tests and top-level tests of both blocks against their plants) in the simulator, in parallel |
 | `make test-verilator` | The same list in Verilator, built once per testbench with coverage on and every line run from its build |
-| `make coverage` | The whole list in Verilator from the same builds, then line and branch coverage of the regulator's RTL and the cover points of its test plan (Test Plan, section 8), failing below 90% of lines or branches or on a cover point not hit. The DPC's figures are printed beside them and fail only when they cannot be measured |
+| `make coverage` | The whole list in Verilator from the same builds, then line and branch coverage of each block's RTL and the cover points of its test plan (Test Plan and DPC Test Plan, section 8), failing below 90% of lines or branches of either block or on a cover point not hit |
 | `make elab` | Elaboration check of both blocks by the synthesis tool: no latch, loop, undriven or multiply driven net |
 | `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` (test bugs applied to a copy, never to the product) for the units listed in `dv/mutants/ci_units.txt`, each against its test, with the equivalence proofs of survivors |
 | `make formal` | SymbiYosys proofs of the divider, bus slave, DPWM phase, hint table, scheduler, event log, phase drive path and protection causes, and of the DPC's issue-enable pattern, release, blocked-count snapshots, register file and telemetry launch, at small sizes or block size (Formal Proofs, `doc/formal.rst`) |
@@ -326,9 +326,9 @@ reported no mismatch.
 | First-droop minimum of an all-cluster load ramp from idle over 10, 50 and 200 ns, without and with the droop path | reported, and higher with the droop path wherever its first blocked cycle comes before the minimum | 10 ns: 0.7681 V without, 0.7671 V with, response after the minimum. 50 ns: 0.7689 V and 0.7630 V, 200 ns: 0.7684 V and 0.7635 V, both missed (see known issues) | `make test` (`dpc_load_ramp_*`) |
 | Top-level tests at NS = 4 and NC = 8 (registers and map, droop latency, pattern spread, PL1, PL2, drain, two random runs) against the C model at that size | as at the release size | 9 of 9 pass, no mismatch, 3 and 3 edges, PL1 -0.004%, PL2 +0.93% at most | `make test` (`dpc_ns4_nc8_*`) |
 | Synthesis at 2.78 ns, ASAP7 slow corner, by the tool's layout estimate | no negative slack | +44 ps, 33,934 cells, 6,165 registers, 4,584 um2 | `make synth-dpc` |
-| Line coverage of the DPC's RTL and the shared wrappers, whole test list | printed, gated at 90% from the DPC's closure | 99.9% (926 of 927) | `make coverage` |
-| Branch coverage of the same | as above | 99.2% (371 of 374) | `make coverage` |
-| Cover points of the DPC Test Plan | every one hit | 9 of 9 | `make coverage` |
+| Line coverage of the DPC's RTL and the shared wrappers after exclusions, the `dpc_*` lines of the list | at least 90% | 100.0% (926 of 926) | `make coverage` (DPC part) |
+| Branch coverage of the same | at least 90% | 99.5% (371 of 373) | `make coverage` (DPC part) |
+| Cover points of the DPC Test Plan | every one hit | 64 of 64 | `make coverage` (DPC part) |
 | Deliberate one-line faults of the DPC units (M31 to M60, test bugs applied to copies) | each caught by its test or proved equivalent, at most two waived | 22 caught, 8 proved equivalent, none waived | `make mutants` |
 
 The first droop of a load step with no rise time reaches its minimum one
@@ -405,7 +405,7 @@ also list weaknesses that no failing test line shows.
 | Gate-level tests check the ports only | Under GATE_LEVEL the checker, the cover points and the latency and compensator comparisons are left out, so the netlist runs check Vout, settling, the status and telemetry reads and the fault causes. |
 | Mutant M10 waived | Its equivalence proof ran past its time limit on a loaded machine since the short-pulse carry joined the DPWM channel, so it is waived with that reason (`dv/mutants/waivers.txt`). |
 | Soft-start timeout at the top level | No top-level test reaches SS_TIMEOUT. The compensator and protection benches and the formal proof of the causes cover it. |
-| Branches not reached | 13 branches of the regulator's RTL are never hit and are not excluded, among them the saturation of the 32-bit phase timers after 11.9 s. In the DPC the saturation branches of two counters that only the assertions of the throttle read are not reached, nor the table entry of the reciprocal of 1, although `dpc_dp4` runs classes of one cluster. Why the class split never asks for that entry was not examined. Runs of known issues are left out of the coverage data. |
+| Branches not reached | 13 branches of the regulator's RTL are never hit and are not excluded, among them the saturation of the 32-bit phase timers after 11.9 s. In the DPC the saturation branches of two counters that only the assertions of the throttle read are not reached. The one coverage point that Verilator gives the reciprocal table of the class split is never counted, because the count goes to another counter, so it is excluded with that reason (`dv/coverage/exclusions_dpc.txt`). Classes of one cluster are split in `dpc_split` and the random tests. Runs of known issues are left out of the coverage data. |
 
 ### DPC
 
@@ -415,7 +415,6 @@ also list weaknesses that no failing test line shows.
 | Droop path on a ramped load | With the load ramped over 50 and 200 ns the droop path blocks clusters well before the first-droop minimum, yet the minimum is 5.9 and 4.9 mV lower with it (`dpc_load_ramp_50ns`, `dpc_load_ramp_200ns`). The blocked cycles of the pattern switch the throttled clusters on and off from cycle to cycle, and the plant's package, resonant with the die at 100 MHz, rings by up to 30 mV between cycles. Whether a die with the local decoupling of real clusters rings the same way was not examined (DPC Test Plan, section 10.1). |
 | Gate-level tests | The netlist runs keep every check made at the ports, the cycle-by-cycle comparison with the C model included, but the assertions inside the RTL units do not run on a netlist. The layout was made at NS = 8 and NC = 16 only. |
 | Sizes under test | The top-level testbench runs at NS = 8 and NC = 16 and, for nine lines, at NS = 4 and NC = 8. No other size runs at the top level. The register-file and throttle benches also run at smaller sizes. |
-| Coverage gate | The DPC's line and branch coverage is measured and printed by `make coverage` but not yet gated at 90%. |
 | Testbench clock | The regulator's bench had a race at time zero under Verilator (a falling clock edge before reset), now fixed. The DPC benches start their clocks the same way, and no such race has been seen in them, but they were not changed. |
 ## Release
 
@@ -431,4 +430,4 @@ The DPC is built complete: every unit and feature of its specification is in
 RTL, wired into `mrm_dpc_top` and tested there against its C model and plant.
 It has been laid out, its routed netlist proved equal to the RTL and its
 synthesized netlist simulated (`make pnr-dpc`, `make gls-dpc`), outside CI.
-The coverage gate is still to come.
+Its coverage is gated as the regulator's is.
