@@ -246,9 +246,11 @@ integrator freezes in any of these cases:
 
 An update is high when its Draw exceeds DUTY_MAX or its u is at the positive
 limit 2^23 - 1. It is low when its Draw is below DUTY_MIN or when its onepu
-is zero or less (section 5.4). Skip mode adds no low case, because the
-short-pulse carry of section 9.9 delivers every on-count below MIN_ON, so a
-lower u still lowers the charge. The flags of update n stand through any
+is zero or less (section 5.4). No other low case exists in any mode. The
+short-pulse carry of section 9.9 delivers every on-count below MIN_ON with
+diode emulation on or off, so a lower u lowers the delivered charge down to a
+duty of zero, and DUTY_MIN and DUTY_MAX are the true limits of the actuator.
+The flags of update n stand through any
 re-initialization at its end, the hand-over preset clears them, and OFF clears
 them.
 
@@ -852,8 +854,8 @@ than DWELL ticks later. The mode change never removes phases in one step,
 which a user expects because the estimate may lag a load that fixed mode was
 carrying.
 
-8.6 Current balance
--------------------
+8.6 Current balance and ramps
+-----------------------------
 
 The balance loop runs at every sharing-quotient update (``i_share_valid``)
 with the quotient S and the averages in that cycle. A phase integrates when it
@@ -886,6 +888,90 @@ accumulator and trim cleared within two cycles. A truncation in the cycle
 before ``i_share_valid`` counts for that update, and ``i_fast`` is taken in the
 cycle of ``i_share_valid``. An ``i_output_skip`` pulse counts for the update
 whose ``i_share_valid`` comes in the same cycle or later, and for no other.
+
+A phase that joins or leaves moves its current by a ramp step A added to its
+on-count product (section 9.3), so that its current follows its weight over
+its ramp in every mode, with the balance loop on or off. The balance loop
+alone cannot do this, because a trim is at most BAL_LIM and the ramping
+phases hold theirs. A is a feed-forward term. One count of on-time moves the
+current of a 100 nH phase by Vin / (360 MHz x 100 nH), 0.333 A at 12 V, so
+one ampere per period takes 3 counts at 12 V.
+
+At every total-current update (``i_itot_valid``), with itot and the number N
+of phases in the switching set of the phase manager in that cycle, the share
+q (1/64 A) and the two steps (on-counts with 16 fraction bits, u22) are
+
+``q = (N == 0) ? 0 : (max(itot, 0) * RCP[N] + 2^15) >> 16``
+
+``R_OUT = min(384 * q, 2^22 - 1)``
+
+``R_IN = min((3511 * q + 4) >> 3, 2^22 - 1)``
+
+with RCP of the table above. R_OUT moves one eighth of the share per period
+and R_IN one seventh (3511 / 8 is 3 x 2^16 / (64 x 7) rounded), because a
+phase in RAMP_OUT starts eight periods with a weight of 1 or more, and a
+phase in RAMP_IN starts seven before it reaches ON (each of its period starts
+raises the weight, from 1). q, R_OUT and R_IN reset to zero, and the values
+of an update strobed in cycle t hold from cycle t + 3.
+
+The DPWM forms the steps from its inputs ``i_switching``, ``i_ramp`` and
+``i_ramp_in``. Only a phase in the switching set of the master period
+(section 9.1) takes a step, so that a phase in RAMP_IN takes none before it
+starts switching at a wrap, and a phase that has reached weight 0 in
+RAMP_OUT, which has left the switching set of the phase manager, takes none
+for the rest of that master period. In every cycle, with n_in the number of
+such phases in RAMP_IN, n_out the number in RAMP_OUT with a weight of 1 or
+more and M the number in ON,
+
+``C = (M == 0) ? 0 : rnd((n_out * R_OUT - n_in * R_IN) * RCP[M], 16)``
+
+and the step of phase p is given below.
+
+==========================================  =====================================
+Phase p in the switching set of the master  A[p] (s26, counts x 2^16)
+period, and in state
+==========================================  =====================================
+RAMP_IN                                     R_IN
+RAMP_OUT with a weight of 1 or more         -R_OUT
+ON                                          C
+Any other, RAMP_OUT at weight 0 included    0
+==========================================  =====================================
+
+A phase outside the switching set of the master period has A[p] = 0. In the
+DPWM's terms, phase p is RAMP_IN when ``i_ramp_in[p]`` is high, RAMP_OUT with
+a weight of 1 or more when ``i_ramp[p]`` and ``i_switching[p]`` are high and
+``i_ramp_in[p]`` is low, and ON when ``i_switching[p]`` is high and
+``i_ramp[p]`` low. N is ``i_n_switching``.
+
+The A[p] that the DPWM takes in cycle t is formed from the inputs, the
+membership, the counts, R_OUT and R_IN of cycle t - 2, and A resets to zero. The
+ON phases take the opposite of the steps of the ramping phases between them,
+so the volt-seconds of a master period and the voltage loop do not see the
+ramp, and the ON phases pick up the current that a shed phase gives up. The
+steps act in every loop state and do not depend on the balance registers,
+the fast path or protection. A step that takes prod below zero is cut there
+(section 9.3), so a phase in RAMP_OUT that carries more than about
+8 x Vout x T / L (60 A at 1 MHz) takes longer than its ramp to reach zero.
+
+The step assumes 100 nH and 12 V and leaves out the DCR. At 10.8 V and
+13.2 V a ramp moves 0.9 and 1.1 times its share. A phase whose ramp ends
+short of its share reaches it through the balance loop, or with the loop off
+through its DCR with L / DCR (200 us, section 8.8). A phase that enters
+RAMP_OUT after the on-count of its next period start was computed (at most
+16 cycles before it) starts only seven periods with the step, so it ends
+with about one eighth of its share, which then decays while it is LOW and
+TRI.
+
+The ramps meet the following target in the plant of the Test Plan, with
+100 nH per phase and Vin from 10.8 to 13.2 V, with the balance loop off
+(BAL_KP, BAL_KI and BAL_LIM zero) and with it on. For a phase in RAMP_OUT, I0
+is its mean current over its last period before its first period start in
+RAMP_OUT, and the linear ramp falls from I0 at that start to zero eight of
+its periods later. For a phase in RAMP_IN, I0 is the mean per-phase current
+of the switching phases over its first period in ON, and the linear
+ramp rises from zero at its first period start to I0 seven of its periods
+later. Over each period of the ramp, the mean current of the phase lies
+within 0.25 x I0 of the mean of the linear ramp over that period.
 
 8.7 Balance settings
 --------------------
@@ -1091,12 +1177,15 @@ the cycle of each period start, skipped periods included.
 
 Each phase latches its on-count at its period start. The count is computed
 ahead through one shared multiplier from a duty, slot bias correction c
-(section 9.8) and trim that are at most 16 cycles old, the duty and c being
-taken in the same cycle.
+(section 9.8), trim and ramp step A (section 8.6) that are at most 16 cycles
+old, the duty, c and A being taken in the same cycle.
 
 ``Dp = clamp(D + c + trim, 0, 65535)``
 
-``prod = Dp * P``, ``base = prod >> 16``, ``frac = prod & 0xFFFF``
+``prod = max(Dp * P + A, 0)``, ``base = prod >> 16``, ``frac = prod & 0xFFFF``
+
+A is zero for a phase outside the switching set of the master period, and
+for every phase while none ramps, so that prod is then Dp * P.
 
 ``{carry, acc} = acc + frac`` (acc is u16, reset to zero and cleared whenever
 the phase leaves the switching set)
@@ -1106,8 +1195,8 @@ the phase leaves the switching set)
 The accumulator advances at every period start, skipped periods included.
 The on-count is then limited.
 
-* If on < MIN_ON, the short-pulse carry decides the period in skip mode
-  (section 9.9), and otherwise on = MIN_ON.
+* If on < MIN_ON, the short-pulse carry of section 9.9 decides the period,
+  with diode emulation on or off. No on-count is raised to MIN_ON.
 * on is at most P - MIN_OFF.
 
 Skip mode is SKIP_EN, or the loop in any state but CLOSED. Section 9.9 gives
@@ -1200,9 +1289,11 @@ c = 0 instead when any of the following holds in that cycle.
   that the next wrap clears the integrators, or it is the wrap cycle in which
   they are cleared.
 
-The ramp weight of a phase (section 8.2) acts only on N8 and the sharing
-quotient (section 6.2). Dp never carries it, and a phase in RAMP_IN or
-RAMP_OUT takes the c of its slot like any other.
+The ramp weight of a phase (section 8.2) acts on N8 and the sharing quotient
+(section 6.2), and its state selects the ramp step A (section 8.6), which is
+added to the product after Dp (section 9.3). Dp never carries either, so Dh
+holds no ramp step, and a phase in RAMP_IN or RAMP_OUT takes the c of its
+slot like any other.
 
 Phase p integrates (h = 1) in a cycle when every condition below holds, and
 otherwise h = 0.
@@ -1275,21 +1366,23 @@ through the phase current over many periods.
 9.9 Light-load pulses
 ---------------------
 
-In skip mode an on-count below MIN_ON is never raised to MIN_ON. Each phase
-keeps a short-pulse carry k, which collects such on-counts until together
-they make one pulse of exactly MIN_ON. The delivered volt-seconds then equal
-those commanded, no pulse from the carry is wider than MIN_ON, and the charge
-of a period never falls as the on-count rises. A pulse of the whole collected
-width would instead deliver a charge that grows with its square in
-discontinuous conduction. k is u8 in counts and resets to zero.
+An on-count below MIN_ON is never raised to MIN_ON, with diode emulation on or
+off. Each phase keeps a short-pulse carry k, which collects such on-counts
+until together they make one pulse of exactly MIN_ON. The delivered
+volt-seconds then equal those commanded down to a duty of zero, no pulse from
+the carry is wider than MIN_ON, and the charge of a period never falls as the
+on-count rises. A pulse of the whole collected width would instead deliver a
+charge that grows with its square in discontinuous conduction, and raising
+short on-counts to MIN_ON would put a floor under the delivered duty. k is u8
+in counts and resets to zero.
 
 Every period start is decided by the first row below that applies. Here on is
 the on-count of section 9.3 after the dither and before its limits. Every
 input is taken in the cycle before the period start, which is the cycle in
 which the master count is one below the offset of the slot (P - 1 for
-slot 0, which starts in the wrap cycle). MIN_ON and MIN_OFF may come from any cycle up to 16
-cycles before the period start, so MIN_TIME should not be written while the
-rail runs.
+slot 0, which starts in the wrap cycle). MIN_ON and MIN_OFF may come from any
+cycle up to 16 cycles before the period start, so MIN_TIME should not be
+written while the rail runs.
 
 =====  ============================================  ==================  ==================
 Row    Condition                                     Period              k after the start
@@ -1298,25 +1391,45 @@ Row    Condition                                     Period              k after
 2      Loop SS_OPEN and ``i_ss_skip`` high           Skipped             k
 3      Output rule (below)                           Skipped             0
 4      on >= MIN_ON                                  Pulse of on         k
-5      Skip mode off                                 Pulse of MIN_ON     0
-6      k + on >= MIN_ON                              Pulse of MIN_ON     k + on - MIN_ON
-7      Otherwise                                     Skipped             k + on
+5      k + on >= MIN_ON                              Pulse of MIN_ON     k + on - MIN_ON
+6      Otherwise                                     Skipped             k + on
 =====  ============================================  ==================  ==================
 
-Every pulse is then limited to P - MIN_OFF (section 9.3). The output rule
-wins over the carry. A period that it skips has no pulse even when k + on has
-reached MIN_ON or on is MIN_ON or more, and it clears k. A pulse of row 4
-leaves k as it is. k grows only in row 7, where it stays below MIN_ON, so it
-never exceeds 254.
+The rows are the same in every mode. A skipped period is TRI throughout in
+skip mode and LOW throughout otherwise (section 9.4), so a period that the
+carry skips in forced conduction keeps the low-side switch on and the phase
+current falls at its full rate. Every pulse is then limited to P - MIN_OFF
+(section 9.3). The output rule wins over the carry. A period that it skips
+has no pulse even when k + on has reached MIN_ON or on is MIN_ON or more, and
+it clears k. A pulse of row 4 leaves k as it is. k grows only in row 6, where
+it stays below MIN_ON, so it never exceeds 254.
 
 k is also set to zero in the cycle after every cycle in which one of the
 following holds, and this clear wins over a period start in that cycle.
 
-* Skip mode is off (diode emulation released).
+* Skip mode is off and was on in the cycle before (diode emulation
+  released).
 * The loop is OFF (rail off).
 * The phase is not in the switching set of the master period (section 9.1).
 
-Truncation, the fast-path override and a forced LOW do not change k.
+While skip mode stays off, k is kept and collects on-counts like under diode
+emulation. Truncation, the fast-path override and a forced LOW do not change
+k. The other DPWM rules meet the carry as follows.
+
+* Fast path. In a period that the carry skips, the override of section 9.6
+  may still drive the phase HIGH, and the override pulse uses up that period.
+  The carry neither adds to nor shortens an override pulse.
+* Truncation. A carried pulse lasts exactly MIN_ON, and truncation of section
+  9.5 ends a pulse only once it has lasted MIN_ON, so it never shortens a
+  carried pulse.
+* Dither. The dither accumulator of section 9.3 advances at every period
+  start whatever the row, and on already includes the dither carry, so the
+  dither fraction reaches k like any other count.
+* Slot bias correction. The integrators of section 9.8 take the latched Dp,
+  which a carried or collected period latches like any other, so the carry
+  does not move them.
+* Ramping phases. A phase in RAMP_IN or RAMP_OUT carries like any other, with
+  its ramp step A inside on (sections 8.6 and 9.3).
 
 The output rule skips the period of phase p when all of the following hold in
 the cycle before its period start.
