@@ -249,13 +249,19 @@ limit 2^23 - 1. It is low when its Draw is below DUTY_MIN or when its onepu
 is zero or less (section 5.4). No other low case exists in any mode. The
 short-pulse carry of section 9.9 delivers every on-count below MIN_ON with
 diode emulation on or off, so a lower u lowers the delivered charge down to a
-duty of zero, and DUTY_MIN and DUTY_MAX are the true limits of the actuator.
+duty of zero, and DUTY_MIN and DUTY_MAX are the true limits of the actuator
+as long as DUTY_MAX x P <= (P - MIN_OFF) x 65536 at every period in use.
+A larger DUTY_MAX is not flagged, and the integrator can then wind up
+against the on-count limit of section 9.3, so the settings must keep this
+bound.
 The flags of update n stand through any
 re-initialization at its end, the hand-over preset clears them, and OFF clears
 them.
 
 Protection keeps, for every phase p, a truncation run flag. A cycle in which
-``i_truncated[p]`` is high sets it. A period start of p (``i_period_start[p]``)
+``i_truncated[p]`` is high sets it. The DPWM pulses ``i_truncated[p]`` for a
+truncated pulse and for a period skipped for overcurrent (section 9.5), so a
+held period sets it too. A period start of p (``i_period_start[p]``)
 clears it when ``i_truncated[p]`` was high in no cycle from the previous
 period start of p up to and including this one. It is cleared in every cycle
 in which p is not in the switching set, and this clear wins over a set. Each rule takes effect in the
@@ -882,8 +888,8 @@ every ON phase. The trim of an ON phase is
 where ``pterm = (BAL_KP * err) >>> 10`` for an integrating phase and zero for
 a frozen one. A phase in RAMP_IN or RAMP_OUT holds its accumulator and has
 ``trim = clamp(tacc >>> 8, -BAL_LIM, BAL_LIM)``. The trims of switching phases
-change only at a balance update, all together, at most 32 cycles after
-``i_share_valid``. A phase that leaves the switching states has its
+change only at a balance update, all together, in cycle t + 26 for an
+``i_share_valid`` in cycle t. A phase that leaves the switching states has its
 accumulator and trim cleared within two cycles. A truncation in the cycle
 before ``i_share_valid`` counts for that update, and ``i_fast`` is taken in the
 cycle of ``i_share_valid``. An ``i_output_skip`` pulse counts for the update
@@ -898,8 +904,9 @@ current of a 100 nH phase by Vin / (360 MHz x 100 nH), 0.333 A at 12 V, so
 one ampere per period takes 3 counts at 12 V.
 
 At every total-current update (``i_itot_valid``), with itot and the number N
-of phases in the switching set of the phase manager in that cycle, the share
-q (1/64 A) and the two steps (on-counts with 16 fraction bits, u22) are
+of phases in the switching set of the phase manager in that cycle
+(``i_n_switching``), the share q (1/64 A) and the two steps (on-counts with
+16 fraction bits, u22) are
 
 ``q = (N == 0) ? 0 : (max(itot, 0) * RCP[N] + 2^15) >> 16``
 
@@ -915,63 +922,76 @@ raises the weight, from 1). q, R_OUT and R_IN reset to zero, and the values
 of an update strobed in cycle t hold from cycle t + 3.
 
 The DPWM forms the steps from its inputs ``i_switching``, ``i_ramp`` and
-``i_ramp_in``. Only a phase in the switching set of the master period
-(section 9.1) takes a step, so that a phase in RAMP_IN takes none before it
-starts switching at a wrap, and a phase that has reached weight 0 in
-RAMP_OUT, which has left the switching set of the phase manager, takes none
-for the rest of that master period. In every cycle, with n_in the number of
-such phases in RAMP_IN, n_out the number in RAMP_OUT with a weight of 1 or
-more and M the number in ON,
+``i_ramp_in``. A phase is in the switching set of the phase manager when
+``i_switching[p]`` is high. Within that set it is in RAMP_IN when
+``i_ramp_in[p]`` is high, in RAMP_OUT (with a weight of 1 or more, because a
+phase at weight 0 has left the set) when ``i_ramp[p]`` is high and
+``i_ramp_in[p]`` low, and ON when ``i_ramp[p]`` is low. In every cycle, with
+n_in, n_out and M the numbers of phases in RAMP_IN, RAMP_OUT and ON that are
+also in the switching set of the master period (section 9.1),
 
 ``C = (M == 0) ? 0 : rnd((n_out * R_OUT - n_in * R_IN) * RCP[M], 16)``
 
 and the step of phase p is given below.
 
-==========================================  =====================================
-Phase p in the switching set of the master  A[p] (s26, counts x 2^16)
-period, and in state
-==========================================  =====================================
-RAMP_IN                                     R_IN
-RAMP_OUT with a weight of 1 or more         -R_OUT
-ON                                          C
-Any other, RAMP_OUT at weight 0 included    0
-==========================================  =====================================
+===============================================  ===========================
+Phase p                                          A[p] (s26, counts x 2^16)
+===============================================  ===========================
+RAMP_IN                                          R_IN
+RAMP_OUT                                         -R_OUT
+ON                                               C
+Outside the switching set of the phase manager   0
+===============================================  ===========================
 
-A phase outside the switching set of the master period has A[p] = 0. In the
-DPWM's terms, phase p is RAMP_IN when ``i_ramp_in[p]`` is high, RAMP_OUT with
-a weight of 1 or more when ``i_ramp[p]`` and ``i_switching[p]`` are high and
-``i_ramp_in[p]`` is low, and ON when ``i_switching[p]`` is high and
-``i_ramp[p]`` low. N is ``i_n_switching``.
+The A[p] of cycle t is formed from the inputs, the membership of the master
+period, the counts, R_OUT and R_IN of cycle t - 2, and A resets to zero. A
+phase takes its own step whether or not it is yet in the switching set of
+the master period, so that a phase that joins in slot 0, whose first start
+is computed before the wrap, takes R_IN at all seven of its starts in
+RAMP_IN. The counts take only phases in the switching set of the master
+period, so that the ON phases start to take the opposite steps once the new
+phase switches. Between them the ON phases take the opposite of the steps of
+the ramping phases, so the volt-seconds of a master period and the voltage
+loop hardly see the ramp, and the ON phases pick up the current that a shed
+phase gives up. At the first and last period of a ramp an ON phase may take
+one opposite step more or fewer than the ramping phase, depending on the
+order of the slots. The steps act in every loop state and do not depend on
+the balance registers, the fast path or protection. A step that takes prod
+below zero is cut there (section 9.3), so a phase in RAMP_OUT that carries
+more than about 8 x Vout x T / L (60 A at 1 MHz) takes longer than its ramp
+to reach zero.
 
-The A[p] that the DPWM takes in cycle t is formed from the inputs, the
-membership, the counts, R_OUT and R_IN of cycle t - 2, and A resets to zero. The
-ON phases take the opposite of the steps of the ramping phases between them,
-so the volt-seconds of a master period and the voltage loop do not see the
-ramp, and the ON phases pick up the current that a shed phase gives up. The
-steps act in every loop state and do not depend on the balance registers,
-the fast path or protection. A step that takes prod below zero is cut there
-(section 9.3), so a phase in RAMP_OUT that carries more than about
-8 x Vout x T / L (60 A at 1 MHz) takes longer than its ramp to reach zero.
+A phase that joins has no current, and a pulse of the whole on-count from
+zero current would leave its mean current half a ripple above zero for the
+whole ramp and past its share at the end by dI / 2, where
+dI = (Vin - Vout) x Vout / (Vin x L x f) is the ripple (17.6 A at 400 kHz
+and 7.0 A at 1 MHz and 12 V). The first period start of a phase in RAMP_IN
+after it joined the switching set of the master period therefore takes half
+of Dp x P (section 9.3), so that the ripple of the phase starts centred on
+zero.
 
 The step assumes 100 nH and 12 V and leaves out the DCR. At 10.8 V and
 13.2 V a ramp moves 0.9 and 1.1 times its share. A phase whose ramp ends
 short of its share reaches it through the balance loop, or with the loop off
 through its DCR with L / DCR (200 us, section 8.8). A phase that enters
-RAMP_OUT after the on-count of its next period start was computed (at most
-16 cycles before it) starts only seven periods with the step, so it ends
-with about one eighth of its share, which then decays while it is LOW and
-TRI.
+RAMP_OUT after the on-count of its next period start was computed (section
+9.3) starts only seven periods with the step, so it ends with about one
+eighth of its share, which then decays while it is LOW and TRI.
 
-The ramps meet the following target in the plant of the Test Plan, with
-100 nH per phase and Vin from 10.8 to 13.2 V, with the balance loop off
-(BAL_KP, BAL_KI and BAL_LIM zero) and with it on. For a phase in RAMP_OUT, I0
-is its mean current over its last period before its first period start in
-RAMP_OUT, and the linear ramp falls from I0 at that start to zero eight of
-its periods later. For a phase in RAMP_IN, I0 is the mean per-phase current
-of the switching phases over its first period in ON, and the linear
-ramp rises from zero at its first period start to I0 seven of its periods
-later. Over each period of the ramp, the mean current of the phase lies
-within 0.25 x I0 of the mean of the linear ramp over that period.
+The ramps meet the following target in the plant of the Test Plan in
+continuous conduction, with 100 nH per phase and Vin from 10.8 to 13.2 V,
+with the balance loop off (BAL_KP, BAL_KI and BAL_LIM zero) and with it on.
+For a phase in RAMP_OUT, I0 is its mean current over its last period before
+its first period start in RAMP_OUT, and the linear ramp falls from I0 at
+that start to zero eight of its periods later. For a phase in RAMP_IN, I0 is
+the mean per-phase current of the switching phases over its first period in
+ON, and the linear ramp rises from zero at its first period start to I0
+seven of its periods later. Over each period of the ramp, the mean current
+of the phase lies within 0.25 x I0 of the mean of the linear ramp over that
+period. Under diode emulation the current of a phase cannot fall below zero
+and returns to zero in every period of discontinuous conduction, so a
+phase's current there follows its on-count and not a ramp, and the target
+does not apply. The steps and the halved first start act there as well.
 
 8.7 Balance settings
 --------------------
@@ -1176,16 +1196,24 @@ the cycle of each period start, skipped periods included.
 -----------------------
 
 Each phase latches its on-count at its period start. The count is computed
-ahead through one shared multiplier from a duty, slot bias correction c
-(section 9.8), trim and ramp step A (section 8.6) that are at most 16 cycles
-old, the duty, c and A being taken in the same cycle.
+ahead through one shared multiplier. A turn counter, zero in the first cycle
+after reset and advanced by one in every cycle modulo 8, names the phase
+whose inputs are taken in each cycle. The inputs of phase p are the duty
+register D, the slot bias correction c (section 9.8), the trim, the ramp
+step A (section 8.6), the first-start flag f and the period P that the next
+wrap applies (section 9.1), all of one cycle c0 in which the turn counter is
+p. A period start of phase p in cycle s uses the inputs of the latest such
+cycle c0 with c0 <= s - 5.
 
 ``Dp = clamp(D + c + trim, 0, 65535)``
 
-``prod = max(Dp * P + A, 0)``, ``base = prod >> 16``, ``frac = prod & 0xFFFF``
+``prod = max(((Dp * P) >> f) + A, 0)``, ``base = prod >> 16``,
+``frac = prod & 0xFFFF``
 
-A is zero for a phase outside the switching set of the master period, and
-for every phase while none ramps, so that prod is then Dp * P.
+f is 1 when phase p is in RAMP_IN (``i_ramp_in[p]``) and has not started a
+period since it was last outside the switching set of the master period,
+and 0 otherwise (section 8.6). A is zero for every phase while none ramps,
+so that prod is then Dp * P.
 
 ``{carry, acc} = acc + frac`` (acc is u16, reset to zero and cleared whenever
 the phase leaves the switching set)
@@ -1193,11 +1221,16 @@ the phase leaves the switching set)
 ``on = base + carry``
 
 The accumulator advances at every period start, skipped periods included.
-The on-count is then limited.
+The rows of section 9.9, the fast path and truncation all act on the on-count
+of this start. The on-count is then limited.
 
 * If on < MIN_ON, the short-pulse carry of section 9.9 decides the period,
   with diode emulation on or off. No on-count is raised to MIN_ON.
 * on is at most P - MIN_OFF.
+
+MIN_ON + MIN_OFF must not exceed the smallest period in use. If it does, a
+pulse still lasts MIN_ON (section 9.7) and the next period start waits for
+MIN_OFF after it (section 9.2), so periods are lost.
 
 Skip mode is SKIP_EN, or the loop in any state but CLOSED. Section 9.9 gives
 every reason to skip a period and the order in which they apply.
