@@ -926,7 +926,7 @@ The DPWM forms the steps from its inputs ``i_switching``, ``i_ramp`` and
 ``i_switching[p]`` is high. Within that set it is in RAMP_IN when
 ``i_ramp_in[p]`` is high, in RAMP_OUT (with a weight of 1 or more, because a
 phase at weight 0 has left the set) when ``i_ramp[p]`` is high and
-``i_ramp_in[p]`` low, and ON when ``i_ramp[p]`` is low. In every cycle, with
+``i_ramp_in[p]`` low, and ON when both are low. In every cycle, with
 n_in, n_out and M the numbers of phases in RAMP_IN, RAMP_OUT and ON that are
 also in the switching set of the master period (section 9.1),
 
@@ -1203,7 +1203,7 @@ register D, the slot bias correction c (section 9.8), the trim, the ramp
 step A (section 8.6), the first-start flag f and the period P that the next
 wrap applies (section 9.1), all of one cycle c0 in which the turn counter is
 p. A period start of phase p in cycle s uses the inputs of the latest such
-cycle c0 with c0 <= s - 5.
+cycle c0 with c0 <= s - 4.
 
 ``Dp = clamp(D + c + trim, 0, 65535)``
 
