@@ -22,6 +22,9 @@ module mrm_dpwm
     input  trim_t       [     NPH-1:0]               i_trim,
     input  logic        [     NPH-1:0]               i_ramp,
     input  logic        [     NPH-1:0]               i_ramp_in,
+    // Sense
+    input  logic                                     i_itot_valid,
+    input  itot_t                                    i_itot,
     // Protection and sense
     input  logic        [     NPH-1:0]               i_drive_ok,
     input  logic        [     NPH-1:0]               i_truncate,
@@ -50,6 +53,18 @@ module mrm_dpwm
   localparam int BIAS_CLIP = 128;
 
   localparam int PROD_W = DUTY_W + PERIOD_W;
+  localparam int BASE_W = PERIOD_W + 1;
+
+  // Ramp steps in on-counts with 16 fraction bits
+  localparam int STEP_W = 22;
+  localparam int STEP_ADJ_W = 26;
+  localparam int STEP_DIFF_W = STEP_W + PH_CNT_W + 1;
+  localparam int SHARE_Q_W = ITOT_W;
+  localparam int RAMP_OUT_GAIN = 384;
+  localparam int RAMP_IN_GAIN = 3511;
+  localparam int RAMP_IN_SHIFT = 3;
+  localparam int MULT_W = PERIOD_W + 1;
+  localparam int MAC_W = PROD_W + 3;
   localparam int NUM_W = 14;
   localparam int OFFSET_PROD_W = NUM_W + SLOT_RCP_W;
   localparam period_t NEVER = '1;
@@ -195,6 +210,152 @@ module mrm_dpwm
   end
 
   // ---------------------------------------------------------------------------
+  // Ramp steps
+  // ---------------------------------------------------------------------------
+  typedef logic [STEP_W-1:0] ramp_step_t;
+  typedef logic signed [STEP_ADJ_W-1:0] ramp_adj_t;
+  typedef logic signed [STEP_DIFF_W-1:0] ramp_diff_t;
+  typedef logic [SHARE_Q_W-1:0] ramp_q_t;
+  typedef logic [SHARE_Q_W+COUNT_RCP_W-1:0] ramp_share_prod_t;
+  typedef logic [SHARE_Q_W+12:0] ramp_gain_prod_t;
+  typedef logic signed [STEP_DIFF_W+COUNT_RCP_W:0] ramp_on_prod_t;
+
+  typedef enum logic [1:0] {
+    RAMP_NONE,
+    RAMP_JOIN,
+    RAMP_SHED,
+    RAMP_HOLD
+  } ramp_class_e;
+
+  localparam ramp_step_t RAMP_MAX = '1;
+
+  logic                               share_prod_valid_r;
+  ramp_share_prod_t                   share_prod_r;
+  logic                               share_valid_r;
+  ramp_q_t                            share_r;
+  ramp_step_t                         step_out_r;
+  ramp_step_t                         step_in_r;
+  ramp_gain_prod_t                    step_out_full;
+  ramp_gain_prod_t                    step_in_full;
+  ramp_class_e      [        NPH-1:0] ramp_class;
+  ramp_class_e      [        NPH-1:0] ramp_class_r;
+  logic             [   PH_CNT_W-1:0] count_join;
+  logic             [   PH_CNT_W-1:0] count_shed;
+  logic             [   PH_CNT_W-1:0] count_hold;
+  ramp_diff_t                         ramp_diff;
+  ramp_diff_t                         ramp_diff_r;
+  logic             [COUNT_RCP_W-1:0] ramp_rcp_r;
+  ramp_step_t                         join_step_r;
+  ramp_step_t                         shed_step_r;
+  ramp_on_prod_t                      hold_prod;
+  ramp_adj_t                          hold_step;
+  ramp_adj_t        [        NPH-1:0] ramp_adj_r;
+
+  // Share per phase and the two steps, three cycles after the total current
+  assign step_out_full = ramp_gain_prod_t'(share_r) * ramp_gain_prod_t'(RAMP_OUT_GAIN);
+  assign step_in_full  = (ramp_gain_prod_t'(share_r) * ramp_gain_prod_t'(RAMP_IN_GAIN) +
+                          ramp_gain_prod_t'(1 << (RAMP_IN_SHIFT - 1))) >> RAMP_IN_SHIFT;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      share_prod_valid_r <= 1'b0;
+      share_prod_r       <= '0;
+      share_valid_r      <= 1'b0;
+      share_r            <= '0;
+      step_out_r         <= '0;
+      step_in_r          <= '0;
+    end else begin
+      share_prod_valid_r <= i_itot_valid;
+      if (i_itot_valid) begin
+        share_prod_r <= (i_itot[ITOT_W-1] ? '0 : ramp_share_prod_t'(i_itot)) *
+            ramp_share_prod_t'(count_recip(i_n_switching));
+      end
+      share_valid_r <= share_prod_valid_r;
+      if (share_prod_valid_r) begin
+        share_r <= ramp_q_t'((share_prod_r + ramp_share_prod_t'(1 << (RCP_SHIFT - 1))) >> RCP_SHIFT);
+      end
+      if (share_valid_r) begin
+        step_out_r <= (step_out_full > ramp_gain_prod_t'(RAMP_MAX)) ? RAMP_MAX :
+            ramp_step_t'(step_out_full);
+        step_in_r <= (step_in_full > ramp_gain_prod_t'(RAMP_MAX)) ? RAMP_MAX :
+            ramp_step_t'(step_in_full);
+      end
+    end
+  end
+
+  // Each phase of the phase manager's set takes its own step, and the phases
+  // ON share out the opposite of the steps of the ramping phases that switch
+  always_comb begin
+    count_join = '0;
+    count_shed = '0;
+    count_hold = '0;
+    for (int p = 0; p < NPH; p++) begin
+      if (!i_switching[p]) begin
+        ramp_class[p] = RAMP_NONE;
+      end else if (i_ramp_in[p]) begin
+        ramp_class[p] = RAMP_JOIN;
+      end else if (i_ramp[p]) begin
+        ramp_class[p] = RAMP_SHED;
+      end else begin
+        ramp_class[p] = RAMP_HOLD;
+      end
+      if (switch_r[p]) begin
+        count_join = count_join + PH_CNT_W'(ramp_class[p] == RAMP_JOIN);
+        count_shed = count_shed + PH_CNT_W'(ramp_class[p] == RAMP_SHED);
+        count_hold = count_hold + PH_CNT_W'(ramp_class[p] == RAMP_HOLD);
+      end
+    end
+  end
+
+  assign ramp_diff = ramp_diff_t'(count_shed) * ramp_diff_t'(step_out_r) -
+      ramp_diff_t'(count_join) * ramp_diff_t'(step_in_r);
+
+  assign hold_prod = ramp_on_prod_t'(ramp_diff_r) * $signed(
+      {1'b0, ramp_rcp_r}
+  ) + ramp_on_prod_t'(1 <<< (RCP_SHIFT - 1));
+  assign hold_step = ramp_adj_t'(hold_prod >>> RCP_SHIFT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ramp_class_r <= {NPH{RAMP_NONE}};
+      ramp_diff_r  <= '0;
+      ramp_rcp_r   <= '0;
+      join_step_r  <= '0;
+      shed_step_r  <= '0;
+      ramp_adj_r   <= '0;
+    end else begin
+      ramp_class_r <= ramp_class;
+      ramp_diff_r  <= ramp_diff;
+      ramp_rcp_r   <= count_recip(count_hold);
+      join_step_r  <= step_in_r;
+      shed_step_r  <= step_out_r;
+      for (int p = 0; p < NPH; p++) begin
+        unique case (ramp_class_r[p])
+          RAMP_JOIN: ramp_adj_r[p] <= ramp_adj_t'(join_step_r);
+          RAMP_SHED: ramp_adj_r[p] <= -ramp_adj_t'(shed_step_r);
+          RAMP_HOLD: ramp_adj_r[p] <= hold_step;
+          default:   ramp_adj_r[p] <= '0;
+        endcase
+      end
+    end
+  end
+
+  // A joining phase's first start takes half the product, so that its ripple
+  // starts centred on zero current
+  logic [NPH-1:0] fresh;
+  logic [NPH-1:0] fresh_r;
+
+  assign fresh = ~switch_r | fresh_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fresh_r <= '1;
+    end else begin
+      fresh_r <= fresh & ~o_period_start;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Duty register and shared on-count multiplier
   // ---------------------------------------------------------------------------
   typedef logic signed [BIAS_CORR_W-1:0] bias_corr_t;
@@ -208,10 +369,21 @@ module mrm_dpwm
   duty_t                      mul_dp_r;
   period_t                    mul_period_r;
   logic        [PH_IDX_W-1:0] mul_phase_r;
-  logic        [  PROD_W-1:0] prod_r;
+  logic        [  MULT_W-1:0] mul_mult_r;
+  logic signed [STEP_ADJ_W:0] mul_adj2_r;
+  logic signed [   MAC_W-1:0] prod_r;
   duty_t                      prod_dp_r;
   period_t                    prod_period_r;
   logic        [PH_IDX_W-1:0] prod_phase_r;
+  logic        [    PROD_W:0] on_prod;
+  logic        [  MULT_W-1:0] mult_pick;
+  logic signed [   MAC_W-1:0] mac_sum;
+
+  // Twice the product plus twice the step, so that the halved first start
+  // costs no pipeline stage
+  assign mult_pick = (i_ramp_in[turn_r] && fresh[turn_r]) ? MULT_W'(period_ahead_r) :
+      {period_ahead_r, 1'b0};
+  assign mac_sum = $signed({1'b0, mul_dp_r}) * $signed({1'b0, mul_mult_r}) + MAC_W'(mul_adj2_r);
 
   assign dp_sum = $signed(
       {2'b00, duty_r}
@@ -234,6 +406,8 @@ module mrm_dpwm
       mul_dp_r      <= '0;
       mul_period_r  <= RST_PERIOD;
       mul_phase_r   <= '0;
+      mul_mult_r    <= '0;
+      mul_adj2_r    <= '0;
       prod_r        <= '0;
       prod_dp_r     <= '0;
       prod_period_r <= RST_PERIOD;
@@ -246,12 +420,17 @@ module mrm_dpwm
       mul_dp_r      <= dp_clamp;
       mul_period_r  <= period_ahead_r;
       mul_phase_r   <= turn_r;
-      prod_r        <= mul_dp_r * mul_period_r;
+      mul_mult_r    <= mult_pick;
+      mul_adj2_r    <= {ramp_adj_r[turn_r], 1'b0};
+      prod_r        <= mac_sum;
       prod_dp_r     <= mul_dp_r;
       prod_period_r <= mul_period_r;
       prod_phase_r  <= mul_phase_r;
     end
   end
+
+  // Halved product plus the ramp step, cut at zero
+  assign on_prod = prod_r[MAC_W-1] ? '0 : prod_r[MAC_W-2:1];
 
   // ---------------------------------------------------------------------------
   // Slot bias correction
@@ -434,29 +613,28 @@ module mrm_dpwm
   end
 
   // Limits for both values of the dither carry
-  period_t base;
-  period_t base_carry;
-  period_t on_cap;
-  period_t next_on;
-  period_t next_on_carry;
-  logic    next_short;
-  logic    next_short_carry;
+  logic    [BASE_W-1:0] base;
+  logic    [BASE_W-1:0] base_carry;
+  logic    [BASE_W-1:0] on_pulse;
+  logic    [BASE_W-1:0] on_pulse_carry;
+  period_t              on_cap;
+  period_t              next_on;
+  period_t              next_on_carry;
+  logic                 next_short;
+  logic                 next_short_carry;
 
-  assign base             = prod_r[PROD_W-1:DUTY_W];
+  assign base             = on_prod[PROD_W:DUTY_W];
   assign base_carry       = base + 1'b1;
   assign on_cap           = prod_period_r - PERIOD_W'(i_cfg.min_off);
-  assign next_short       = base < PERIOD_W'(i_cfg.min_on);
-  assign next_short_carry = base_carry < PERIOD_W'(i_cfg.min_on);
+  assign next_short       = base < BASE_W'(i_cfg.min_on);
+  assign next_short_carry = base_carry < BASE_W'(i_cfg.min_on);
 
+  // A short on-count only ever fires as a carried pulse of MIN_ON
   always_comb begin
-    next_on       = next_short ? PERIOD_W'(i_cfg.min_on) : base;
-    next_on_carry = next_short_carry ? PERIOD_W'(i_cfg.min_on) : base_carry;
-    if (next_on > on_cap) begin
-      next_on = on_cap;
-    end
-    if (next_on_carry > on_cap) begin
-      next_on_carry = on_cap;
-    end
+    on_pulse       = next_short ? BASE_W'(i_cfg.min_on) : base;
+    on_pulse_carry = next_short_carry ? BASE_W'(i_cfg.min_on) : base_carry;
+    next_on        = (on_pulse > BASE_W'(on_cap)) ? on_cap : PERIOD_W'(on_pulse);
+    next_on_carry  = (on_pulse_carry > BASE_W'(on_cap)) ? on_cap : PERIOD_W'(on_pulse_carry);
   end
 
   // ---------------------------------------------------------------------------
@@ -509,8 +687,8 @@ module mrm_dpwm
         .i_start_hit       (start_hit[p]),
         .i_next_load       (prod_phase_r == PH_IDX_W'(p)),
         .i_next_dp         (prod_dp_r),
-        .i_next_frac       (prod_r[DUTY_W-1:0]),
-        .i_next_base       (base),
+        .i_next_frac       (on_prod[DUTY_W-1:0]),
+        .i_next_base       (PERIOD_W'(base)),
         .i_next_min_on     (i_cfg.min_on),
         .i_next_on         (next_on),
         .i_next_on_carry   (next_on_carry),
@@ -532,7 +710,7 @@ module mrm_dpwm
 
   // Fields read elsewhere, and product bits below the offset resolution
   logic unused_bits;
-  assign unused_bits = ^{i_cfg, offset_prod_r};
+  assign unused_bits = ^{i_cfg, offset_prod_r, base[BASE_W-1]};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -581,6 +759,20 @@ module mrm_dpwm
         !i_ramp_in[p] && others_dcm[p]
     ));
   end
+
+  // Ramp steps only for the phase manager's switching set
+  for (genvar p = 0; p < NPH; p++) begin : g_ramp_check
+    a_ramp_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !i_switching[p] ##1 1'b1 |=> (ramp_adj_r[p] == '0));
+  end
+
+  a_ramp_none :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((i_switching & (i_ramp | i_ramp_in)) == '0) ##1 1'b1 |=> (ramp_adj_r == '0));
+
+  a_step_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_in_r >= step_out_r);
 
   for (genvar j = 1; j < NPH; j++) begin : g_offset_check
     a_offset_order :

@@ -82,6 +82,7 @@ module mrm_dpwm_chan
   logic                    dcm_nxt;
   logic                    carried_r;
   logic                    carried_nxt;
+  logic                    skip_mode_r;
 
   duty_t                   next_dp_r;
   duty_t                   next_frac_r;
@@ -118,7 +119,6 @@ module mrm_dpwm_chan
   logic    [MINT_W-1:0] short_on;
   logic    [  MINT_W:0] short_sum;
   logic                 short_fire;
-  logic                 short_hold;
   logic                 skip_pick;
   logic    [MINT_W-1:0] carry_pick;
   logic                 carry_clear;
@@ -137,7 +137,6 @@ module mrm_dpwm_chan
   assign short_on         = MINT_W'(next_base_r + period_t'(carry));
   assign short_sum        = {1'b0, short_carry_r} + {1'b0, short_on};
   assign short_fire       = short_sum >= {1'b0, next_min_on_r};
-  assign short_hold       = i_skip_mode && short_pick;
 
   // Order within one period start
   always_comb begin
@@ -148,15 +147,16 @@ module mrm_dpwm_chan
     end else if (rule_skip) begin
       skip_pick  = 1'b1;
       carry_pick = '0;
-    end else if (short_hold && short_fire) begin
+    end else if (short_pick && short_fire) begin
       carry_pick = MINT_W'(short_sum - {1'b0, next_min_on_r});
-    end else if (short_hold) begin
+    end else if (short_pick) begin
       skip_pick  = 1'b1;
       carry_pick = MINT_W'(short_sum);
     end
   end
 
-  assign carry_clear = !i_skip_mode || i_rail_off || !i_member;
+  // Emulation release, rail off or leaving the set
+  assign carry_clear = (skip_mode_r && !i_skip_mode) || i_rail_off || !i_member;
 
   // ---------------------------------------------------------------------------
   // Next state
@@ -194,7 +194,7 @@ module mrm_dpwm_chan
       zc_wait_nxt     = 1'b0;
       short_carry_nxt = carry_pick;
       dcm_nxt         = is_tri;
-      carried_nxt     = short_hold && !skip_pick;
+      carried_nxt     = short_pick && !skip_pick;
     end
     if (carry_clear) begin
       short_carry_nxt = '0;
@@ -281,6 +281,7 @@ module mrm_dpwm_chan
       output_skip_r      <= 1'b0;
       dcm_r              <= 1'b0;
       carried_r          <= 1'b0;
+      skip_mode_r        <= 1'b0;
       next_dp_r          <= '0;
       next_frac_r        <= '0;
       next_base_r        <= '0;
@@ -308,6 +309,7 @@ module mrm_dpwm_chan
       output_skip_r <= start_go && !i_oc_hold && !i_open_skip && rule_skip;
       dcm_r         <= dcm_nxt;
       carried_r     <= carried_nxt;
+      skip_mode_r   <= i_skip_mode;
       if (i_next_load) begin
         next_dp_r          <= i_next_dp;
         next_frac_r        <= i_next_frac;
@@ -366,7 +368,7 @@ module mrm_dpwm_chan
   // Short-pulse carry
   a_carry_pulse_min :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      start_go && short_hold && !skip_pick |-> (on_pick <= period_t'(next_min_on_r)));
+      start_go && short_pick && !skip_pick |-> (on_pick <= period_t'(next_min_on_r)));
 
   a_carry_pulse_ends :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -382,7 +384,7 @@ module mrm_dpwm_chan
 
   a_carry_below_min :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      start_go && short_hold && skip_pick && !i_oc_hold && !i_open_skip && !rule_skip &&
+      start_go && short_pick && skip_pick && !i_oc_hold && !i_open_skip && !rule_skip &&
       !carry_clear |=> (short_carry_r < $past(
       next_min_on_r
   )));

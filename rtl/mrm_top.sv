@@ -497,6 +497,8 @@ module mrm_top
       .i_trim        (trim),
       .i_ramp        (ramp),
       .i_ramp_in     (ramp_in),
+      .i_itot_valid  (itot_valid),
+      .i_itot        (itot),
       .i_drive_ok    (drive_ok),
       .i_truncate    (truncate),
       .i_oc_hold     (oc_hold),
