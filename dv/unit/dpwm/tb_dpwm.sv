@@ -52,6 +52,8 @@ module tb_dpwm;
     E_CARRY,
     E_OUTPUT_SKIP,
     E_CHARGE,
+    E_RAMP,
+    E_FORCED_TRI,
     E_N
   } check_e;
 
@@ -62,7 +64,7 @@ module tb_dpwm;
     C_P_CHANGE,
     C_SPAN_CHANGE,
     C_WAIT,
-    C_RAISE,
+    C_FORCED_CARRY,
     C_CAP,
     C_CLAMP_LOW,
     C_CLAMP_HIGH,
@@ -91,6 +93,15 @@ module tb_dpwm;
     C_RULE_BLOCKED_CCM,
     C_RULE_RAMP_IN,
     C_OPEN_HOLDS_CARRY,
+    C_FORCED_SKIP_LOW,
+    C_RAMP_IN_STEP,
+    C_RAMP_OUT_STEP,
+    C_RAMP_ON_STEP,
+    C_RAMP_NO_ON,
+    C_RAMP_SAT,
+    C_RAMP_CUT,
+    C_RAMP_AMBIGUOUS,
+    C_RAMP_HALF,
     C_N
   } cover_e;
 
@@ -120,7 +131,9 @@ module tb_dpwm;
       "slot bias",
       "short-pulse carry",
       "output-rule skip",
-      "charge sweep"
+      "charge sweep",
+      "ramp step",
+      "skipped period tri in forced conduction"
   };
 
   string cover_name[C_N] = '{
@@ -130,7 +143,7 @@ module tb_dpwm;
       "P changes",
       "pulses across a change",
       "spacing waits",
-      "raised to MIN_ON",
+      "carried in forced conduction",
       "capped at P-MIN_OFF",
       "Dp clamped low",
       "Dp clamped high",
@@ -150,7 +163,7 @@ module tb_dpwm;
       "bias waits for a start",
       "carry collects",
       "carry fires MIN_ON",
-      "carry cleared at release",
+      "carry cleared at released",
       "carry cleared with the loop off",
       "carry cleared outside the set",
       "output-rule skips",
@@ -158,7 +171,16 @@ module tb_dpwm;
       "output rule over a full pulse",
       "output rule off in conduction",
       "output rule exempt in RAMP_IN",
-      "open-ramp skip holds the carry"
+      "open-ramp skip holds the carry",
+      "skipped periods low in forced conduction",
+      "RAMP_IN steps",
+      "RAMP_OUT steps",
+      "ON steps against a ramp",
+      "ramps with no phase ON",
+      "ramp steps at their limit",
+      "products cut at zero",
+      "starts with two ramp candidates",
+      "halved first starts"
   };
 
   int err_count[E_N];
@@ -184,6 +206,8 @@ module tb_dpwm;
   trim_t [NPH-1:0] trim;
   logic [NPH-1:0] ramp;
   logic [NPH-1:0] ramp_in;
+  logic itot_valid;
+  itot_t itot;
   logic [NPH-1:0] drive_ok;
   logic [NPH-1:0] truncate;
   logic [NPH-1:0] oc_hold;
@@ -217,6 +241,8 @@ module tb_dpwm;
       .i_trim        (trim),
       .i_ramp        (ramp),
       .i_ramp_in     (ramp_in),
+      .i_itot_valid  (itot_valid),
+      .i_itot        (itot),
       .i_drive_ok    (drive_ok),
       .i_truncate    (truncate),
       .i_oc_hold     (oc_hold),
@@ -305,8 +331,12 @@ module tb_dpwm;
   logic                                     q_fast;
   logic                                     q_ss_skip;
   logic                                     q_skip_mode;
+  logic                                     qq_skip_mode;
   loop_state_e                              q_loop_state;
+  logic        [     NPH-1:0]               q_ramp;
   logic        [     NPH-1:0]               q_ramp_in;
+  logic                                     q_itot_valid;
+  itot_t                                    q_itot;
   logic        [     NPH-1:0]               q_switching;
   logic        [     NPH-1:0][PH_IDX_W-1:0] q_slot;
   logic        [PH_CNT_W-1:0]               q_n_switching;
@@ -327,6 +357,10 @@ module tb_dpwm;
   int                                       m_slot        [ NPH];
   int                                       m_dreg;
   int                                       cand          [HIST] [NPH];
+  longint                                   cand_adj      [HIST] [NPH];
+  bit                                       cand_half     [HIST] [NPH];
+  logic                                     m_fresh       [ NPH];
+  logic                                     ps_prev       [ NPH];
 
   pwm_e                                     m_out         [ NPH];
   int                                       m_hrun        [ NPH];
@@ -358,6 +392,7 @@ module tb_dpwm;
   logic                                     o_clean       [ NPH];
   logic                                     o_span        [ NPH];
   int                                       o_end_at      [ NPH];
+  logic                                     o_skipped     [ NPH];
 
   task automatic model_reset();
     m_cnt      = 0;
@@ -392,7 +427,14 @@ module tb_dpwm;
       o_clean[p]    = 1'b0;
       o_span[p]     = 1'b0;
       o_end_at[p]   = 0;
-      for (int h = 0; h < HIST; h++) cand[h][p] = 0;
+      o_skipped[p]  = 1'b0;
+      m_fresh[p]    = 1'b1;
+      ps_prev[p]    = 1'b0;
+      for (int h = 0; h < HIST; h++) begin
+        cand[h][p]      = 0;
+        cand_adj[h][p]  = 0;
+        cand_half[h][p] = 0;
+      end
     end
   endtask
 
@@ -442,83 +484,154 @@ module tb_dpwm;
         !q_ramp_in[p] && others;
   endfunction
 
-  // On-count of a period start, from the Dp the design used
-  task automatic start_period(int p, output int on_exp, output logic skip_exp,
-                              output logic rule_exp);
-    int dp;
-    int prod;
-    int base;
-    int frac;
-    int sum;
-    int carry;
-    int on_raw;
-    int on_lim;
-    int min_on;
-    bit short_on;
-    bit open_skip;
-    bit due;
-    bit seen;
-    dp   = int'(tap_dp[p]);
-    seen = 1'b0;
-    for (int a = 1; a <= DUTY_AGE; a++) begin
-      if (cand[(cyc-a)%HIST][p] == dp) seen = 1'b1;
-    end
-    if (!seen)
-      fail(E_DP_AGE, p, $sformatf("Dp %0d not among the last %0d duty and trim sums", dp, DUTY_AGE
-           ));
-    if (dp == 0) cover_count[C_CLAMP_LOW]++;
-    if (dp == 65535) cover_count[C_CLAMP_HIGH]++;
+  // On-count of a period start for one candidate ramp step, no side effects
+  task automatic start_outcome(int p, int dp, longint adj, bit half, bit rule, output int on_exp,
+                               output logic skip_exp, output int carry_next, output int acc_next,
+                               output int on_raw, output bit cut);
+    longint prod;
+    int     base;
+    int     frac;
+    int     sum;
+    int     on_lim;
+    int     min_on;
+    bit     short_on;
+    bit     open_skip;
+    prod       = ((longint'(dp) * m_per) >> half) + adj;
+    cut        = prod < 0;
+    if (cut) prod = 0;
+    base       = int'(prod >> 16);
+    frac       = int'(prod & 64'hFFFF);
+    sum        = m_acc[p] + frac;
+    acc_next   = sum & 32'hFFFF;
+    on_raw     = base + (sum >> 16);
+    min_on     = int'(q_cfg.min_on);
+    short_on   = on_raw < min_on;
+    on_lim     = min_int(on_raw, m_per - int'(q_cfg.min_off));
+    open_skip  = q_ss_skip && (q_loop_state == LOOP_SS);
+    carry_next = m_carry[p];
 
-    prod      = dp * m_per;
-    base      = prod >> 16;
-    frac      = prod & 32'hFFFF;
-    sum       = m_acc[p] + frac;
-    carry     = sum >> 16;
-    m_acc[p]  = sum & 32'hFFFF;
-    on_raw    = base + carry;
-    min_on    = int'(q_cfg.min_on);
-    short_on  = on_raw < min_on;
-    on_lim    = short_on ? min_on : on_raw;
-    on_lim    = min_int(on_lim, m_per - int'(q_cfg.min_off));
-    m_raw[p]  = on_raw;
-
-    // Skip reasons in order, then the short-pulse carry
-    open_skip = q_ss_skip && (q_loop_state == LOOP_SS);
-    due       = short_on && q_skip_mode && (m_carry[p] + on_raw >= min_on);
-    rule_exp  = 1'b0;
+    // Skip reasons in order, then the short-pulse carry in every mode
     if (q_oc_hold[p] || open_skip) begin
       skip_exp = 1'b1;
-      if (open_skip && !q_oc_hold[p] && (m_carry[p] != 0)) cover_count[C_OPEN_HOLDS_CARRY]++;
-    end else if (rule_armed_ref(p) && (m_out[p] == PWM_TRI)) begin
+    end else if (rule && (m_out[p] == PWM_TRI)) begin
       skip_exp   = 1'b1;
-      rule_exp   = 1'b1;
-      m_carry[p] = 0;
-      cover_count[C_RULE_SKIP]++;
-      if (due) cover_count[C_RULE_OVER_CARRY]++;
-      if (!short_on) cover_count[C_RULE_OVER_PULSE]++;
-    end else if (short_on && q_skip_mode) begin
-      skip_exp = !due;
-      if (due) begin
-        m_carry[p] = m_carry[p] + on_raw - min_on;
-        cover_count[C_CARRY_FIRE]++;
-      end else begin
-        m_carry[p] = m_carry[p] + on_raw;
-        if (on_raw != 0) cover_count[C_CARRY_ADD]++;
-        cover_count[C_SKIP_SHORT]++;
-      end
+      carry_next = 0;
+    end else if (short_on && (m_carry[p] + on_raw >= min_on)) begin
+      skip_exp   = 1'b0;
+      on_lim     = min_on;
+      carry_next = m_carry[p] + on_raw - min_on;
+    end else if (short_on) begin
+      skip_exp   = 1'b1;
+      carry_next = m_carry[p] + on_raw;
     end else begin
       skip_exp = 1'b0;
     end
     on_exp = skip_exp ? 0 : on_lim;
-    if (carry != 0) cover_count[C_CARRY]++;
-    if (!skip_exp && short_on && !q_skip_mode) cover_count[C_RAISE]++;
-    if (!skip_exp && (on_lim < on_raw)) cover_count[C_CAP]++;
+  endtask
+
+  // On-count of a period start, from the Dp the design used and the ramp step
+  // taken with it
+  task automatic start_period(int p, output int on_exp, output logic skip_exp,
+                              output logic rule_exp);
+    int     dp;
+    int     min_on;
+    int     carry_next;
+    int     acc_next;
+    int     on_raw;
+    int     pick;
+    int     found;
+    bit     cut;
+    bit     rule;
+    bit     open_skip;
+    bit     short_on;
+    longint adj_list[$];
+    bit     half_list[$];
+    int     on_try;
+    logic   skip_try;
+    int     carry_try;
+    int     acc_try;
+    int     raw_try;
+    bit     cut_try;
+
+    dp = int'(tap_dp[p]);
+    for (int a = 1; a <= DUTY_AGE; a++) begin
+      if (cand[(cyc-a)%HIST][p] == dp) begin
+        longint adj;
+        bit     half;
+        bit     known;
+        adj   = cand_adj[(cyc-a)%HIST][p];
+        half  = cand_half[(cyc-a)%HIST][p];
+        known = 1'b0;
+        foreach (adj_list[i]) if ((adj_list[i] == adj) && (half_list[i] == half)) known = 1'b1;
+        if (!known) begin
+          adj_list.push_back(adj);
+          half_list.push_back(half);
+        end
+      end
+    end
+    if (adj_list.size() == 0) begin
+      fail(E_DP_AGE, p, $sformatf("Dp %0d not among the last %0d duty and trim sums", dp, DUTY_AGE
+           ));
+      adj_list.push_back(0);
+      half_list.push_back(0);
+    end
+    if (adj_list.size() > 1) cover_count[C_RAMP_AMBIGUOUS]++;
+    if (dp == 0) cover_count[C_CLAMP_LOW]++;
+    if (dp == 65535) cover_count[C_CLAMP_HIGH]++;
+
+    // The first candidate whose on-count, skip and dither the design shows. The
+    // carry is left out here, because a clear in the same cycle wins over it.
+    rule  = rule_armed_ref(p);
+    found = 0;
+    pick  = 0;
+    foreach (adj_list[i]) begin
+      start_outcome(p, dp, adj_list[i], half_list[i], rule, on_try, skip_try, carry_try, acc_try,
+                    raw_try, cut_try);
+      if (!found && (tap_on[p] == period_t'(on_try)) && (tap_skip[p] == skip_try) &&
+          (tap_acc[p] == duty_t'(acc_try))) begin
+        found = 1;
+        pick  = i;
+      end
+    end
+    start_outcome(p, dp, adj_list[pick], half_list[pick], rule, on_exp, skip_exp, carry_next,
+                  acc_next, on_raw, cut);
+    if (half_list[pick]) cover_count[C_RAMP_HALF]++;
+
+    min_on    = int'(q_cfg.min_on);
+    short_on  = on_raw < min_on;
+    open_skip = q_ss_skip && (q_loop_state == LOOP_SS);
+    rule_exp  = !(q_oc_hold[p] || open_skip) && rule && (m_out[p] == PWM_TRI);
+
+    // Coverage of the chosen outcome
+    if ((q_oc_hold[p] || open_skip) && open_skip && !q_oc_hold[p] && (m_carry[p] != 0))
+      cover_count[C_OPEN_HOLDS_CARRY]++;
+    if (rule_exp) begin
+      cover_count[C_RULE_SKIP]++;
+      if (short_on && (m_carry[p] + on_raw >= min_on)) cover_count[C_RULE_OVER_CARRY]++;
+      if (!short_on) cover_count[C_RULE_OVER_PULSE]++;
+    end else if (!(q_oc_hold[p] || open_skip) && short_on) begin
+      if (!skip_exp) begin
+        cover_count[C_CARRY_FIRE]++;
+        if (!q_skip_mode) cover_count[C_FORCED_CARRY]++;
+      end else begin
+        if (on_raw != 0) cover_count[C_CARRY_ADD]++;
+        cover_count[C_SKIP_SHORT]++;
+      end
+    end
+    if (acc_next < m_acc[p]) cover_count[C_CARRY]++;
+    if (!skip_exp && (on_exp < on_raw) && !short_on) cover_count[C_CAP]++;
     if (q_ss_skip && (q_loop_state == LOOP_SS)) cover_count[C_SKIP_SS]++;
     if (q_oc_hold[p]) cover_count[C_SKIP_OC]++;
+    if (cut) cover_count[C_RAMP_CUT]++;
+
+    m_acc[p]   = acc_next;
+    m_carry[p] = carry_next;
+    m_raw[p]   = on_raw;
 
     if (tap_on[p] != period_t'(on_exp))
       fail(E_ON_COUNT, p, $sformatf(
-           "dut %0d, expected %0d (Dp %0d P %0d)", tap_on[p], on_exp, dp, m_per));
+           "dut %0d, expected %0d (Dp %0d P %0d A %0d)", tap_on[p], on_exp, dp, m_per,
+           adj_list[pick]));
     if (tap_skip[p] != skip_exp)
       fail(E_SKIP, p, $sformatf("dut %0b, expected %0b", tap_skip[p], skip_exp));
     if (tap_acc[p] != duty_t'(m_acc[p]))
@@ -547,6 +660,7 @@ module tb_dpwm;
     pwm_e out;
     int   min_on;
     int   min_off;
+    bit   released;
 
     min_on = int'(q_cfg.min_on);
     min_off = int'(q_cfg.min_off);
@@ -578,12 +692,13 @@ module tb_dpwm;
     active_next = q_drive_ok[p] && (m_active[p] || start || was_high);
 
     // Carry and conduction flag clears win over a start
+    released = !q_skip_mode && qq_skip_mode;
     if (m_carry[p] != 0) begin
-      if (!q_skip_mode) cover_count[C_CARRY_CLEAR_RELEASE]++;
+      if (released) cover_count[C_CARRY_CLEAR_RELEASE]++;
       else if (q_loop_state == LOOP_OFF) cover_count[C_CARRY_CLEAR_OFF]++;
       else if (!member_prev) cover_count[C_CARRY_CLEAR_MEMBER]++;
     end
-    if (!q_skip_mode || (q_loop_state == LOOP_OFF) || !member_prev) m_carry[p] = 0;
+    if (released || (q_loop_state == LOOP_OFF) || !member_prev) m_carry[p] = 0;
     if (!member_prev) m_dcm[p] = 1'b0;
 
     // Output, highest priority first
@@ -733,6 +848,13 @@ module tb_dpwm;
       cover_count[C_FAST_END]++;
     end
 
+    // A skipped period in forced conduction keeps the low side on
+    if (!q_drive_ok[p] || !member_prev) o_skipped[p] = 1'b0;
+    if (o_skipped[p] && !q_skip_mode && !period_start[p]) begin
+      if (now == PWM_TRI) fail(E_FORCED_TRI, p, "skipped period tri in forced conduction");
+      if (now == PWM_LOW) cover_count[C_FORCED_SKIP_LOW]++;
+    end
+
     // Observed history
     if ((o_prev[p] == PWM_HIGH) && q_truncate[p] && (o_hrun[p] >= min_on)) o_oc_block[p] = 1'b1;
     if (now == PWM_HIGH) begin
@@ -746,6 +868,7 @@ module tb_dpwm;
       o_zc_seen[p]  = 1'b1;
       o_forced[p]   = 1'b0;
       o_pulse[p]    = (m_on[p] > 0);
+      o_skipped[p]  = (m_on[p] == 0) && q_drive_ok[p];
       o_clean[p]    = !(q_truncate[p] || q_force_low[p] || q_fast);
       o_span[p]     = 1'b0;
       o_end_at[p]   = cyc + m_on[p];
@@ -871,6 +994,147 @@ module tb_dpwm;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Ramp steps, Block Specification section 8.6
+  // ---------------------------------------------------------------------------
+  localparam longint RAMP_STEP_MAX = (longint'(1) << 22) - 1;
+  localparam longint RAMP_SUM_TOL = 1024;
+
+  typedef enum int {
+    RAMP_NONE,
+    RAMP_IN_CLASS,
+    RAMP_OUT_CLASS,
+    RAMP_ON_CLASS
+  } ramp_class_e;
+
+  // Reciprocals of the balance loop, listed as the specification gives them
+  longint      rcp_table     [9] = '{0, 65536, 32768, 21845, 16384, 13107, 10923, 9362, 8192};
+
+  longint      r_out;
+  longint      r_in;
+  logic        r_pend_valid  [2];
+  longint      r_pend_out    [2];
+  longint      r_pend_in     [2];
+  ramp_class_e r_class       [NPH];
+  logic        r_member      [NPH];
+  longint      r_class_out;
+  longint      r_class_in;
+  longint      r_diff;
+  int          r_count_on;
+  longint      r_adj         [NPH];
+
+  task automatic ramp_reset();
+    r_out       = 0;
+    r_in        = 0;
+    r_class_out = 0;
+    r_class_in  = 0;
+    r_diff      = 0;
+    r_count_on  = 0;
+    for (int i = 0; i < 2; i++) begin
+      r_pend_valid[i] = 1'b0;
+      r_pend_out[i]   = 0;
+      r_pend_in[i]    = 0;
+    end
+    for (int p = 0; p < NPH; p++) begin
+      r_class[p]  = RAMP_NONE;
+      r_member[p] = 1'b0;
+      r_adj[p]    = 0;
+    end
+  endtask
+
+  function automatic longint min_long(longint a, longint b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // One cycle: the step the DPWM takes next comes from the classes of the
+  // cycle before, then the classes of this cycle, then the new steps
+  task automatic ramp_step(logic member_prev[NPH]);
+    longint share;
+    longint itot_pos;
+    int     n_in;
+    int     n_out;
+    int     n_on;
+    longint c_on;
+    longint total;
+
+    // A of the classes taken a cycle ago
+    c_on = 0;
+    if (r_count_on != 0) c_on = floor_shift(r_diff * rcp_table[r_count_on] + 32768, 16);
+    for (int p = 0; p < NPH; p++) begin
+      case (r_class[p])
+        RAMP_IN_CLASS:  r_adj[p] = r_class_in;
+        RAMP_OUT_CLASS: r_adj[p] = -r_class_out;
+        RAMP_ON_CLASS:  r_adj[p] = c_on;
+        default:        r_adj[p] = 0;
+      endcase
+    end
+
+    // The steps of the member phases of one cycle sum to about zero when a
+    // phase is ON
+    total = 0;
+    for (int p = 0; p < NPH; p++) if (r_member[p]) total += r_adj[p];
+    if ((r_count_on != 0) && ((total > RAMP_SUM_TOL) || (total < -RAMP_SUM_TOL)))
+      fail(E_RAMP, 0, $sformatf("steps of one cycle sum to %0d", total));
+    if ((r_count_on != 0) && (r_diff != 0)) cover_count[C_RAMP_ON_STEP]++;
+    if ((r_count_on == 0) && (r_diff != 0)) cover_count[C_RAMP_NO_ON]++;
+
+    // Classes of this cycle, with the steps in use now
+    n_in  = 0;
+    n_out = 0;
+    n_on  = 0;
+    for (int p = 0; p < NPH; p++) begin
+      r_class[p] = RAMP_NONE;
+      if (q_switching[p]) begin
+        if (q_ramp_in[p]) r_class[p] = RAMP_IN_CLASS;
+        else if (q_ramp[p]) r_class[p] = RAMP_OUT_CLASS;
+        else r_class[p] = RAMP_ON_CLASS;
+      end
+      if (member_prev[p]) begin
+        case (r_class[p])
+          RAMP_IN_CLASS: n_in++;
+          RAMP_OUT_CLASS: n_out++;
+          RAMP_ON_CLASS: n_on++;
+          default: ;
+        endcase
+      end
+    end
+    if ((n_in != 0) && (r_in != 0)) cover_count[C_RAMP_IN_STEP]++;
+    if ((n_out != 0) && (r_out != 0)) cover_count[C_RAMP_OUT_STEP]++;
+    for (int p = 0; p < NPH; p++) r_member[p] = member_prev[p];
+    r_class_in  = r_in;
+    r_class_out = r_out;
+    r_diff      = longint'(n_out) * r_out - longint'(n_in) * r_in;
+    r_count_on  = n_on;
+
+    // Steps of a total-current update, in use three cycles after its strobe
+    if (r_pend_valid[1]) begin
+      r_out = r_pend_out[1];
+      r_in  = r_pend_in[1];
+    end
+    r_pend_valid[1] = r_pend_valid[0];
+    r_pend_out[1]   = r_pend_out[0];
+    r_pend_in[1]    = r_pend_in[0];
+    itot_pos = (q_itot < 0) ? 0 : longint'(q_itot);
+    share = (q_n_switching == 0) ? 0 :
+        ((itot_pos * rcp_table[q_n_switching] + 32768) >> 16);
+    r_pend_valid[0] = q_itot_valid;
+    r_pend_out[0]   = min_long(384 * share, RAMP_STEP_MAX);
+    r_pend_in[0]    = min_long((3511 * share + 4) >> 3, RAMP_STEP_MAX);
+    if (q_itot_valid && ((384 * share > RAMP_STEP_MAX) || (((3511 * share + 4) >> 3) > RAMP_STEP_MAX)))
+      cover_count[C_RAMP_SAT]++;
+  endtask
+
+  // The design's steps against the model
+  task automatic ramp_compare();
+    if ((longint'(dut.step_out_r) != r_out) || (longint'(dut.step_in_r) != r_in))
+      fail(E_RAMP, 0, $sformatf(
+           "steps out %0d in %0d, expected %0d %0d", dut.step_out_r, dut.step_in_r, r_out, r_in));
+    for (int p = 0; p < NPH; p++) begin
+      if (longint'(dut.ramp_adj_r[p]) != r_adj[p])
+        fail(E_RAMP, p, $sformatf("step %0d, expected %0d", dut.ramp_adj_r[p], r_adj[p]));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Duty sweep through MIN_ON
   // ---------------------------------------------------------------------------
   localparam int SWEEP_MAX = 64;
@@ -967,8 +1231,14 @@ module tb_dpwm;
     if (!q_rst_n) begin
       model_reset();
       bias_reset();
+      ramp_reset();
     end else begin
       step_master(member_prev);
+      ramp_step(member_prev);
+      for (int p = 0; p < NPH; p++) begin
+        m_fresh[p] = (!member_prev[p] || m_fresh[p]) && !ps_prev[p];
+        ps_prev[p] = period_start[p];
+      end
       for (int p = 0; p < NPH; p++) begin
         m_member_now[p] = member_prev[p];
         m_dcm_now[p]    = m_dcm[p];
@@ -988,8 +1258,12 @@ module tb_dpwm;
              ));
       if (bias_corr(m_bias[j]) != 0) cover_count[C_BIAS]++;
     end
-    for (int p = 0; p < NPH; p++)
-    cand[cyc%HIST][p] = rst_n ? clamp_dp(m_dreg + bias_corr_now(p), int'(trim[p])) : 0;
+    ramp_compare();
+    for (int p = 0; p < NPH; p++) begin
+      cand[cyc%HIST][p]     = rst_n ? clamp_dp(m_dreg + bias_corr_now(p), int'(trim[p])) : 0;
+      cand_adj[cyc%HIST][p] = rst_n ? r_adj[p] : 0;
+      cand_half[cyc%HIST][p] = rst_n && ramp_in[p] && (!m_member[p] || m_fresh[p]);
+    end
     if (rst_n) bias_step();
     else bias_reset();
 
@@ -999,9 +1273,13 @@ module tb_dpwm;
     q_duty        = duty;
     q_fast        = fast;
     q_ss_skip     = ss_skip;
+    qq_skip_mode  = q_skip_mode;
     q_skip_mode   = cfg.skip_en || (loop_state != LOOP_CLOSED);
     q_loop_state  = loop_state;
+    q_ramp        = ramp;
     q_ramp_in     = ramp_in;
+    q_itot_valid  = itot_valid;
+    q_itot        = itot;
     q_switching   = switching;
     q_slot        = slot;
     q_n_switching = n_switching;
@@ -1044,6 +1322,8 @@ module tb_dpwm;
   int k_states;
   int k_ramp_in;
   int k_zc_flip;
+  int k_itot;
+  int k_itot_max;
 
   // Duty offsets of a ripple alias at half the master period
   int pattern[5] = '{33, 0, -11, 6, 39};
@@ -1150,6 +1430,15 @@ module tb_dpwm;
       zc[p] = !zc_quiet[p] && chance(k_zc);
       if (chance(k_ramp_in)) ramp_in[p] = !ramp_in[p];
     end
+    // Total current: mostly a rail load, sometimes near the format limit or negative
+    itot_valid = chance(k_itot);
+    itot       = itot_t'($urandom);
+    if (itot_valid) begin
+      if (chance(49152)) itot = itot_t'($urandom_range(k_itot_max));
+      else if (chance(52428)) itot = itot_t'($urandom_range((1 << (ITOT_W - 1)) - 1));
+      else itot = itot_t'(-int'($urandom_range(2000)));
+    end
+
     if (chance(k_ss_toggle)) ss_skip = !ss_skip;
     if (chance(k_skip_toggle)) cfg.skip_en = !cfg.skip_en;
     for (int p = 0; p < NPH; p++) if (chance(k_ramp)) ramp[p] = !ramp[p];
@@ -1187,6 +1476,8 @@ module tb_dpwm;
     k_states        = 0;
     k_ramp_in       = 0;
     k_zc_flip       = 0;
+    k_itot          = 0;
+    k_itot_max      = 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1298,7 +1589,9 @@ module tb_dpwm;
     trim          = '0;
     ramp          = '0;
     ramp_in       = '0;
-    sweep_on      = (k_sweep != 0);
+    itot_valid    = 1'b0;
+    itot          = '0;
+    sweep_on      = 1'b0;
     sweep_step    = 0;
     sweep_len     = (k_sweep != 0) ? k_sweep : 1;
     sweep_steps   = min_int(cycles / sweep_len, SWEEP_MAX);
@@ -1320,6 +1613,7 @@ module tb_dpwm;
     new_switching_set();
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
+    sweep_on = (k_sweep != 0);
 
     for (int step = 0; step < cycles; step++) begin
       @(posedge clk);
@@ -1404,7 +1698,7 @@ module tb_dpwm;
     k_trim          = 32767;
     k_trim_change   = 300;
     run_scenario("limits", seed_cycles, 60, 200, 1'b0, 10'd360,
-                 '{C_RAISE, C_CAP, C_CLAMP_LOW, C_CLAMP_HIGH, C_WAIT});
+                 '{C_FORCED_CARRY, C_CAP, C_CLAMP_LOW, C_CLAMP_HIGH, C_WAIT});
 
     // Skip mode with diode emulation and zero-cross pulses
     knobs_quiet();
@@ -1436,6 +1730,42 @@ module tb_dpwm;
     k_sweep_inc = 190;
     run_scenario("light-load sweep", 32 * k_sweep, 11, 18, 1'b1, 10'd360,
                  '{C_START, C_CARRY_ADD, C_CARRY_FIRE, C_SKIP_SHORT});
+
+    // The same sweep in forced conduction, skipped periods low
+    knobs_quiet();
+    k_full_set  = 1;
+    k_sweep     = 40 * 360;
+    k_sweep_inc = 190;
+    run_scenario("forced sweep", 32 * k_sweep, 11, 18, 1'b0, 10'd360,
+                 '{C_START, C_CARRY_ADD, C_CARRY_FIRE, C_FORCED_CARRY, C_FORCED_SKIP_LOW});
+
+    // Ramp steps against random states, counts and total currents
+    knobs_quiet();
+    k_set_change    = 20;
+    k_period_change = 10;
+    k_duty_max      = 6000;
+    k_duty_min      = 0;
+    k_trim          = 500;
+    k_trim_change   = 100;
+    k_ramp          = 60;
+    k_ramp_in       = 40;
+    k_itot          = 300;
+    k_itot_max      = 4000;
+    k_skip_toggle   = 4;
+    k_zc            = 1500;
+    k_open          = 2;
+    run_scenario("ramp steps", 2 * seed_cycles, 11, 18, 1'b0, 10'd360,
+                 '{
+                     C_RAMP_IN_STEP,
+                     C_RAMP_OUT_STEP,
+                     C_RAMP_ON_STEP,
+                     C_RAMP_NO_ON,
+                     C_RAMP_SAT,
+                     C_RAMP_CUT,
+                     C_RAMP_HALF,
+                     C_FORCED_CARRY,
+                     C_CARRY_CLEAR_RELEASE
+                 });
 
     // Output rule against the carry, conduction flags, RAMP_IN and the clears
     knobs_quiet();
@@ -1532,7 +1862,10 @@ module tb_dpwm;
     k_ss_toggle     = 40;
     k_skip_toggle   = 40;
     k_ramp          = 40;
+    k_ramp_in       = 20;
     k_open          = 10;
+    k_itot          = 200;
+    k_itot_max      = 16000;
     run_scenario("mixed", 2 * seed_cycles, 15, 22, 1'b0, 10'd360,
                  '{C_START, C_TRUNC, C_FAST_RISE, C_N_CHANGE, C_P_CHANGE, C_ZC_TRI});
 
