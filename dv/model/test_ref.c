@@ -1705,6 +1705,101 @@ static void test_plant(void)
   check("unknown name refused", plant_set(&p, "nonsense", 1.0), 0);
 }
 
+// =============================================================================
+// Release overshoot of the plant
+// =============================================================================
+
+// Eight phases hold the load at a fixed, dithered duty, and every period that
+// starts later than delay cycles after the release edge fires floor_count
+// counts instead. The peak of Vout above Vref over the next 100 us is
+// returned in volts.
+static double plant_release_peak(int period, double vin, double from, double to,
+                                 double setpoint, int floor_count, int delay)
+{
+  const int phases = 8, settle_cycles = 360 * 600, watch_cycles = 360 * 100;
+  plant_t   p;
+  double    duty, acc[8], peak = -1.0;
+  int       k, n, on[8], offset[8], pwm, count = 0;
+  int64_t   release_at = -1;
+
+  plant_init(&p, 3);
+  plant_set(&p, "verr_noise", 0);
+  plant_set(&p, "vin_noise", 0);
+  plant_set(&p, "imon_noise", 0);
+  plant_set(&p, "vin", vin);
+  for (n = 0; n < 3700; n++) plant_step(&p, 0, 0xFF);
+  plant_set(&p, "vc", setpoint);
+  for (k = 0; k < phases; k++) {
+    p.il[k]   = from / phases;
+    acc[k]    = 0.0;
+    on[k]     = 0;
+    offset[k] = (int)ref_slot_offset(k, period, phases);
+  }
+  p.iload        = from;
+  p.iload_target = from;
+  plant_set(&p, "slew", 1.0);
+  duty = (setpoint + from / phases * p.dcr[0]) / vin;
+
+  for (n = 0; n < settle_cycles + watch_cycles; n++) {
+    if (n == settle_cycles) {
+      release_at     = n;
+      p.iload_target = to;
+    }
+    pwm = 0;
+    for (k = 0; k < phases; k++) {
+      if (count == offset[k]) {
+        if (release_at >= 0 && n - release_at >= delay) {
+          on[k] = floor_count;
+        } else {
+          acc[k] += duty * period;
+          on[k] = (int)floor(acc[k]);
+          acc[k] -= on[k];
+        }
+      }
+      pwm |= ((((count - offset[k] + period) % period) < on[k]) ? 2 : 1) << (2 * k);
+    }
+    plant_step(&p, pwm, 0xFF);
+    if (release_at >= 0 && p.vout - 0.75 > peak) peak = p.vout - 0.75;
+    count = (count + 1) % period;
+  }
+  return peak;
+}
+
+// With the carry in forced conduction the duty can reach zero, so every phase
+// stays LOW once the loop has cut its on-counts. The peak with every phase LOW
+// from 0.2 us after the edge (sample interval, duty latency and on-count lead)
+// must lie below the reset OV threshold (100 mV), which the release tests keep.
+// The MIN_ON columns of the earlier floor are printed beside it.
+static void test_plant_release(void)
+{
+  static const struct {
+    int    period;
+    int    ll;
+    double to;
+  } cases[] = {
+    {900, 0, 120.0}, {900, 0, 40.0}, {900, 1, 120.0}, {900, 1, 40.0},
+    {360, 0, 120.0}, {360, 0, 40.0}, {360, 1, 120.0}, {360, 1, 40.0},
+  };
+  const double vin = 13.2, from = 240.0, rll = 205.0 / 1024.0 * 1e-3, ov = 0.100;
+  const int    min_on = 11, delay = 72;
+  size_t       n;
+
+  for (n = 0; n < sizeof(cases) / sizeof(cases[0]); n++) {
+    double sp = 0.75 - (cases[n].ll ? rll * from : 0.0);
+    double low_now   = plant_release_peak(cases[n].period, vin, from, cases[n].to, sp, 0, 0);
+    double low_late  = plant_release_peak(cases[n].period, vin, from, cases[n].to, sp, 0, delay);
+    double floor_now = plant_release_peak(cases[n].period, vin, from, cases[n].to, sp, min_on, 0);
+    double floor_late =
+        plant_release_peak(cases[n].period, vin, from, cases[n].to, sp, min_on, delay);
+    printf("figure: plant release P %d LL %d 240 to %.0f A: peak over Vref, all LOW %.1f mV, "
+           "all LOW after 0.2 us %.1f mV, MIN_ON floor %.1f mV, MIN_ON after 0.2 us %.1f mV\n",
+           cases[n].period, cases[n].ll, cases[n].to, low_now * 1e3, low_late * 1e3,
+           floor_now * 1e3, floor_late * 1e3);
+    check("release peak, all LOW after 0.2 us, below the reset OV threshold", low_late < ov, 1);
+    check("release peak, LOW at once not above LOW after 0.2 us", low_now <= low_late, 1);
+  }
+}
+
 int main(void)
 {
   test_sense();
@@ -1732,6 +1827,7 @@ int main(void)
   test_comp_bank_soft_start();
   test_comp_twin();
   test_plant();
+  test_plant_release();
   printf("%ld passed, %ld failed\n", passed, failed);
   return failed != 0;
 }
