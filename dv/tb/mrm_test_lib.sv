@@ -223,7 +223,7 @@ module mrm_test_lib
   endfunction
 
   function automatic real rll_ohm();
-    return real'(rll) / 1024.0 * 1.0e-3;
+    return real'(rll & 'hFFFF) / 1024.0 * 1.0e-3;
   endfunction
 
   function automatic real setpoint(input real iload);

@@ -40,13 +40,10 @@ module mrm_tests_light
   localparam real RELEASE_WATCH_US = 300.0;
   localparam real STEP_WATCH_US = 20.0;
   localparam int STEP_SAMPLES_MAX = 2;
+  localparam int STEP_ENTRY_CYCLES_MAX = 6;
 
-  // OV_TH over the 240 to 40 A release only, in error LSB. Even with every
-  // phase cut to MIN_ON at the first sample the plant overshoots past the
-  // reset OV_TH there, so these sit 20 mV above that least overshoot.
-  localparam int RELEASE_OV_TH_400KHZ  = 250;
-  localparam int RELEASE_OV_TH_1MHZ    = 340;
-  localparam int RELEASE_OV_TH_1MHZ_LL = 270;
+  // Every release runs at the reset OV threshold (Test Plan, section 7.2.1)
+  localparam int RAIL_CAUSE_OV = 0;
   localparam int OV_TH_MASK            = 'h3FF;
 
   // ---------------------------------------------------------------------------
@@ -95,6 +92,8 @@ module mrm_tests_light
   real         vout_max;
   logic        fast_r = 1'b0;
   pwm_e        pwm_r[NPH];
+  longint      strobe_at = -1;
+  longint      entry_latency = -1;
 
   initial
     for (int p = 0; p < NPH; p++) begin
@@ -105,9 +104,15 @@ module mrm_tests_light
 
   always @(posedge i_clk) begin
     real v;
-    if (tb.u_dut.fast && !fast_r) fast_rises++;
+    if (tb.u_dut.fast && !fast_r) begin
+      fast_rises++;
+      entry_latency = (strobe_at >= 0) ? now() - strobe_at : -1;
+    end
     fast_r = tb.u_dut.fast;
-    if (tb.i_verr_valid) samples++;
+    if (tb.i_verr_valid) begin
+      samples++;
+      strobe_at = now();
+    end
     v = mrm_plant_get("vout");
     if (v < vout_min) vout_min = v;
     if (v > vout_max) vout_max = v;
@@ -354,10 +359,8 @@ module mrm_tests_light
     return tb.u_lib.ov_cfg & OV_TH_MASK;
   endfunction
 
-  function automatic int release_ov_th(input real to_amps);
-    if (to_amps > STEP_FROM_A) return ov_th_reset();
-    if (tb.u_lib.period <= 360) return tb.u_lib.ll_en ? RELEASE_OV_TH_1MHZ_LL : RELEASE_OV_TH_1MHZ;
-    return tb.u_lib.ll_en ? ov_th_reset() : RELEASE_OV_TH_400KHZ;
+  function automatic bit ov_latched();
+    return tb.u_dut.rail_cause[RAIL_CAUSE_OV];
   endfunction
 
   // Slow ramp to a load and a wait there, with the entries on the way
@@ -380,23 +383,20 @@ module mrm_tests_light
   task automatic release_once(input string what, input real to_amps);
     int rises_before;
     int entries;
-    int ov_th;
+    real setpoint;
     rises_before = fast_rises;
     vout_reset();
-
-    ov_th = release_ov_th(to_amps);
-    if (ov_th != ov_th_reset())
-      tb.u_lib.wr(A_OV_CFG, data_t'((tb.u_lib.ov_cfg & ~OV_TH_MASK) | ov_th));
+    setpoint = tb.u_lib.setpoint(to_amps);
 
     trace_start($sformatf("%s, release to %.0f A", what, to_amps));
     tb.u_lib.set_load(to_amps, EDGE_SLEW_A_PER_US, 0);
     tb.u_lib.wait_us(RELEASE_WATCH_US);
     trace_stop(entries);
-    if (ov_th != ov_th_reset()) tb.u_lib.wr(A_OV_CFG, data_t'(tb.u_lib.ov_cfg));
 
     $display(
-        "figure: %s: release %.0f to %.0f A, Vout %.4f..%.4f V, OV_TH %0d (%.1f mV), %0d fast-path entries, rail cause 0x%0h",
-        what, RELEASE_HIGH_A, to_amps, vout_min, vout_max, ov_th, real'(ov_th) * 0.5,
+        "figure: %s: release %.0f to %.0f A, Vout %.4f..%.4f V, overshoot %.1f mV over the setpoint %.4f V (%.1f mV over Vref), OV_TH %0d (%.1f mV), %0d fast-path entries, rail cause 0x%0h",
+        what, RELEASE_HIGH_A, to_amps, vout_min, vout_max, (vout_max - setpoint) * 1.0e3,
+        setpoint, (vout_max - VREF_V) * 1.0e3, ov_th_reset(), real'(ov_th_reset()) * 0.5,
         fast_rises - rises_before, tb.u_dut.rail_cause);
     check(fast_rises == rises_before, $sformatf(
           "%s: %0d fast-path entries after the release to %.0f A",
@@ -404,6 +404,8 @@ module mrm_tests_light
           fast_rises - rises_before,
           to_amps
           ));
+    check(!ov_latched(), $sformatf(
+          "%s: OV after the release to %.0f A, Vout peak %.4f V", what, to_amps, vout_max));
   endtask
 
   task automatic fp_release();
@@ -418,6 +420,7 @@ module mrm_tests_light
     int slope;
     int armed;
     int e_value;
+    longint step_latency;
     string what;
 
     tb.u_lib.set_defaults();
@@ -425,7 +428,7 @@ module mrm_tests_light
     tb.u_lib.period   = tb.u_loop.arg_int("PERIOD", 900);
     tb.u_lib.vin      = tb.u_loop.arg_real("VIN", 13.2);
     tb.u_lib.ll_en    = tb.u_loop.arg_int("LL", 0) != 0;
-    tb.u_lib.rll      = RLL_0P2_MOHM;
+    tb.u_lib.rll      = RLL_0P2_MOHM | (tb.u_loop.arg_int("LL_K", 0) << 16);
     tb.u_lib.fp_entry = FP_ENTRY_BOTH;
     tb.u_lib.fp_exit  = FP_EXIT_BOTH;
     tb.u_lib.fp_slope = FP_SLOPE_BOTH;
@@ -435,8 +438,9 @@ module mrm_tests_light
     // The smallest count that covers one switching period at a 10 MHz ADC
     settle_count = (tb.u_lib.period <= 360) ? 10 : 25;
     tb.u_lib.fp_settle = (settle_count << 16) | SETTLE_BAND_DEFAULT;
-    what = $sformatf("fp_release P %0d, Vin %.1f V, LL %0d, SETTLE_COUNT %0d", tb.u_lib.period,
-                     tb.u_lib.vin, tb.u_lib.ll_en, settle_count);
+    what = $sformatf("fp_release P %0d, Vin %.1f V, LL %0d, LL_K %0d, SETTLE_COUNT %0d",
+                     tb.u_lib.period, tb.u_lib.vin, tb.u_lib.ll_en, tb.u_lib.rll >> 16,
+                     settle_count);
     $display("%s", what);
     tb.u_lib.configure();
     rail_start(ok);
@@ -483,15 +487,18 @@ module mrm_tests_light
     slope   = int'(mrm_ref_comp_get("slope"));
     armed   = int'(mrm_ref_comp_get("armed"));
     e_value = int'(mrm_ref_comp_get("e"));
+    step_latency = (fast_rises > rises_before) ? entry_latency : -1;
     tb.u_lib.wait_us(STEP_WATCH_US);
     trace_stop(step_entries);
     $display(
-        "figure: %s: step %.0f to %.0f A entered after %0d samples (slope %0d, armed %0d, e %0d), Vout min %.4f V, strobe to o_fast at most %0d cycles",
-        what, STEP_FROM_A, STEP_TO_A, step_samples, slope, armed, e_value, vout_min,
+        "figure: %s: step %.0f to %.0f A entered after %0d samples (slope %0d, armed %0d, e %0d), %0d cycles after its sample's strobe, Vout min %.4f V, strobe to o_fast at most %0d cycles in the run",
+        what, STEP_FROM_A, STEP_TO_A, step_samples, slope, armed, e_value, step_latency, vout_min,
         tb.u_dut.u_checker.lat_fast_max);
     check(fast_rises > rises_before, $sformatf("%s: no fast-path entry on the step", what));
     check(step_samples <= STEP_SAMPLES_MAX, $sformatf(
           "%s: entry %0d samples after the step starts", what, step_samples));
+    check(step_latency >= 0 && step_latency <= STEP_ENTRY_CYCLES_MAX, $sformatf(
+          "%s: step entry %0d cycles after the strobe of its sample", what, step_latency));
     check(armed != 0 && slope > FP_SLOPE_BOTH, $sformatf(
           "%s: the step entered without the slope trigger (slope %0d, armed %0d)",
           what,

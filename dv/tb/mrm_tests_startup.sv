@@ -34,9 +34,10 @@ module mrm_tests_startup
   localparam real WINDOW_US = 200.0;
   localparam real PHASE_LIMIT_A = 60.0;
 
-  // Half the reset ramp rate charges 4 mF at about 15 A, so that one phase at 30 A
-  // stays below twice its rated current with its ripple
-  localparam int SS_STEP_START = 32;
+  // SS_STEP of each start by the rule of the Block Specification, section 5.5
+  localparam real PLANT_COUT = 4.0e-3;
+  localparam real F_ADC = 10.0e6;
+  localparam real RAMP_FULL = 65536.0;
   localparam int ZC_TH_QUARTER_A = 16;
 
   // Balance loop settings from the recommended ranges (Block Specification,
@@ -87,7 +88,9 @@ module mrm_tests_startup
   // ---------------------------------------------------------------------------
   function automatic bit own_test(input string name);
     case (name)
-      "startup", "overload_recovery", "overload_step", "spread_nobal", "edge_settings": return 1;
+      "startup", "overload_recovery", "overload_step", "spread_nobal", "edge_settings",
+          "rl3_prebias", "ss_noload", "fp_exit":
+      return 1;
       default: return 0;
     endcase
   endfunction
@@ -112,6 +115,25 @@ module mrm_tests_startup
     return (a < 0.0) ? -a : a;
   endfunction
 
+  // The open ramp raises Vout by VREF x SS_STEP / 65536 per error sample, so
+  // the charge current of the output capacitance is COUT x that rate. It and
+  // the load, with half the ripple of each phase, must stay below the limits of
+  // the phases that start. The step is the largest that does, and at most the
+  // reset value, on which the closed-ramp band and FP_ENTRY are based.
+  function automatic int ss_step_for(input int count, input real amps, input int period,
+                                     input real vin);
+    real per_step_a;
+    real room_a;
+    int  step;
+    per_step_a = PLANT_COUT * VREF_V * F_ADC / RAMP_FULL;
+    room_a = real'(count) * (PHASE_LIMIT_A - half_ripple(period, vin) - amps);
+    step = int'($floor(room_a / per_step_a));
+    if (real'(step) * per_step_a >= room_a) step--;
+    if (step > int'(RST_SS_STEP)) step = int'(RST_SS_STEP);
+    if (step < 1) step = 1;
+    return step;
+  endfunction
+
   // Half the peak-to-peak inductor ripple of a phase at Vref
   function automatic real half_ripple(input int period, input real vin);
     real duty;
@@ -129,6 +151,7 @@ module mrm_tests_startup
   real    mon_il_max;
   real    mon_il_max_phase  [NPH];
   real    mon_sink_min;
+  real    mon_forced_il_min;
   real    mon_release_dev;
   int     mon_ss_truncations;
   longint mon_il_max_at;
@@ -151,6 +174,7 @@ module mrm_tests_startup
     mon_vmin          = 1.0e9;
     mon_il_max        = -1.0e9;
     mon_sink_min       = 0.0;
+    mon_forced_il_min  = 1.0e9;
     mon_release_dev    = 0.0;
     mon_ss_truncations = 0;
     mon_closed_at     = -1;
@@ -196,6 +220,7 @@ module mrm_tests_startup
         end
         if (il > mon_il_max_phase[p]) mon_il_max_phase[p] = il;
         if (emulation && v > mon_target && il < mon_sink_min) mon_sink_min = il;
+        if (!emulation && p < tb.u_lib.n_phase && il < mon_forced_il_min) mon_forced_il_min = il;
         mon_il_sum[p] += il;
         if (int'(tb.u_dut.trim[p]) < mon_trim_min[p]) mon_trim_min[p] = int'(tb.u_dut.trim[p]);
         if (int'(tb.u_dut.trim[p]) > mon_trim_max[p]) mon_trim_max[p] = int'(tb.u_dut.trim[p]);
@@ -373,14 +398,15 @@ module mrm_tests_startup
     string what;
 
     what = $sformatf(
-        "start %0d: %0d ph from %.2f V, P %0d, skip %0d, %.0f A/ph, Vin %.1f V",
+        "start %0d: %0d ph from %.2f V, P %0d, skip %0d, %.0f A/ph, Vin %.1f V, SS_STEP %0d",
         index,
         count,
         prebias,
         period,
         skip,
         amps,
-        vin
+        vin,
+        ss_step_for(count, amps, period, vin)
     );
 
     // Fresh block and plant
@@ -398,7 +424,7 @@ module mrm_tests_startup
     tb.u_lib.period    = period;
     tb.u_lib.vin       = vin;
     tb.u_lib.skip_en   = skip;
-    tb.u_lib.ss_step   = SS_STEP_START;
+    tb.u_lib.ss_step   = ss_step_for(count, amps, period, vin);
     tb.u_lib.zc_th     = ZC_TH_QUARTER_A;
     set_balance();
     tb.u_lib.configure();
@@ -864,10 +890,14 @@ module mrm_tests_startup
   endtask
 
   // Load step at 1 A/ns, then the time until Vout stays in the band
+  bit release_checks = 0;
+
   task automatic edge_step(input string what, input real amps);
     longint step_at;
     longint deadline;
     bit settled;
+    real from;
+    from = mrm_plant_get("iload");
     mon_start(VREF_V);
     step_at = now();
     tb.u_lib.set_load(amps, 1000.0, 0);
@@ -882,6 +912,16 @@ module mrm_tests_startup
         "figure: %s: Vout %.4f..%.4f V, settled within %.0f mV %.1f us after the step, %0d fast-path rises",
         what, mon_vmin, mon_vmax, SETTLE_BAND_V * 1.0e3,
         real'(mon_last_out_at - step_at) / CYCLES_PER_US, mon_fast_rises);
+
+    // Release checks of the release lines
+    if (release_checks && amps < from) begin
+      $display("figure: %s: release overshoot %.1f mV over Vref, OV_TH %0d, rail cause 0x%0h",
+               what, (mon_vmax - VREF_V) * 1.0e3, tb.u_lib.ov_cfg & 'h3FF, tb.u_dut.rail_cause);
+      check(mon_fast_rises == 0, $sformatf(
+            "%s: %0d fast-path entries after the release", what, mon_fast_rises));
+      check(!tb.u_dut.rail_cause[0], $sformatf(
+            "%s: OV after the release, Vout peak %.4f V", what, mon_vmax));
+    end
     check(settled, $sformatf(
           "%s: Vout not within %.0f mV for %.0f us by %.0f us after the step",
           what,
@@ -919,6 +959,7 @@ module mrm_tests_startup
     tb.u_lib.fp_slope = tb.u_loop.arg_int("FP_SLOPE", 'hFFFF);
     tb.u_lib.slope_en = tb.u_loop.arg_int("SLOPE_EN", 0) != 0;
     tb.u_lib.fp_time = (holdoff << 16) | max_on;
+    release_checks = tb.u_loop.arg_int("RELEASE_CHECKS", 0) != 0;
 
     // The ranges assume this AVG_SHIFT, so the sense checker's average checks stop
     avg_shift = tb.u_loop.arg_int("AVG_SHIFT", avg_shift_for(tb.u_lib.period));
@@ -962,6 +1003,264 @@ module mrm_tests_startup
   endtask
 
   // ---------------------------------------------------------------------------
+  // rl3_prebias: one phase, skipping off, 1 A, started from 0.8 V
+  // ---------------------------------------------------------------------------
+  localparam real RL3_PREBIAS_V = 0.8;
+  localparam real RL3_LOAD_A = 1.0;
+  localparam real RL3_WATCH_US = 300.0;
+  localparam real SS_TIMEOUT_US = 1638.4;
+  localparam int  RAIL_CAUSE_OV = 0;
+
+  // Both fast-path triggers on, as in the release tests
+  task automatic fast_path_on();
+    int settle_count;
+    settle_count        = (tb.u_lib.period <= 360) ? 10 : 25;
+    tb.u_lib.fp_entry   = 2560;
+    tb.u_lib.fp_exit    = 640;
+    tb.u_lib.fp_slope   = 192;
+    tb.u_lib.slope_en   = 1;
+    tb.u_lib.fp_time    = (32 << 16) | 2;
+    tb.u_lib.fp_settle  = (settle_count << 16) | 256;
+  endtask
+
+  // Fresh block and plant for one start
+  task automatic fresh_start(input int index);
+    tb.u_lib.hold_reset();
+    tb.u_lib.wait_cycles(4);
+    mrm_plant_init(tb.seed * 1000 + index);
+    tb.u_lib.reset_dut(8);
+  endtask
+
+  task automatic rl3_prebias();
+    bit ok;
+    longint rail_at;
+    longint deadline;
+    real closed_us;
+    real valley_a;
+    string what;
+
+    tb.u_lib.set_defaults();
+    tb.u_lib.n_phase   = 1;
+    tb.u_lib.populated = 'h1;
+    tb.u_lib.period    = tb.u_loop.arg_int("PERIOD", 900);
+    tb.u_lib.vin       = tb.u_loop.arg_real("VIN", 13.2);
+    tb.u_lib.skip_en   = 0;
+    tb.u_lib.zc_th     = ZC_TH_QUARTER_A;
+    fast_path_on();
+    what = $sformatf("rl3_prebias P %0d, Vin %.1f V, 1 ph, %.1f A from %.2f V, skip off",
+                     tb.u_lib.period, tb.u_lib.vin, RL3_LOAD_A, RL3_PREBIAS_V);
+    tb.u_lib.configure();
+    write_limits(PHASE_LIMIT_A);
+    wait_vin_seen();
+
+    while (!tb.u_dut.duty_valid) @(posedge i_clk);
+    mrm_plant_set("vc", RL3_PREBIAS_V);
+    mrm_plant_set("rload", VREF_V / RL3_LOAD_A);
+    mon_start(VREF_V);
+    rail_at = now();
+    tb.u_axi.zero_delay = 1;
+    tb.u_lib.wr(A_CTRL, tb.u_lib.ctrl_word(1));
+    tb.u_axi.zero_delay = 0;
+
+    // Soft start, then the watch in forced conduction
+    deadline = rail_at + longint'((SS_TIMEOUT_US + 100.0) * CYCLES_PER_US);
+    while (mon_closed_at < 0 && !rail_stopped() && now() < deadline) tb.u_lib.wait_cycles(100);
+    ok = mon_closed_at >= 0;
+    closed_us = ok ? real'(mon_closed_at - rail_at) / CYCLES_PER_US : -1.0;
+    if (ok) tb.u_lib.wait_us(RL3_WATCH_US);
+    mon_on = 0;
+
+    valley_a = RL3_LOAD_A - half_ripple(tb.u_lib.period, tb.u_lib.vin);
+    $display(
+        "figure: %s: closed %.1f us after RAIL_EN, peak %.4f V, lowest phase current in diode emulation with Vout over target %.2f A, lowest phase current after release %.2f A (normal valley %.2f A), Vout within %.2f mV of target after release, %0d fast-path entries, rail cause 0x%0h",
+        what, closed_us, mon_vmax, mon_sink_min, mon_forced_il_min, valley_a,
+        mon_release_dev * 1.0e3, mon_fast_rises, tb.u_dut.rail_cause);
+    check(ok, $sformatf("%s: loop not CLOSED within %.0f us", what, SS_TIMEOUT_US + 100.0));
+    check(mon_forced_il_min >= valley_a - SINK_LIMIT_A, $sformatf(
+          "%s: phase current down to %.2f A after release, normal valley %.2f A",
+          what,
+          mon_forced_il_min,
+          valley_a
+          ));
+    check(mon_sink_min >= -SINK_LIMIT_A, $sformatf(
+          "%s: a phase sank %.2f A in diode emulation with Vout over its target",
+          what,
+          -mon_sink_min
+          ));
+    check(mon_fast_rises == 0, $sformatf("%s: %0d fast-path entries", what, mon_fast_rises));
+    check(!tb.u_dut.rail_cause[RAIL_CAUSE_OV], $sformatf("%s: OV, Vout peak %.4f V", what, mon_vmax));
+    tb.u_lib.check_no_fault(what);
+    check_model(what);
+    tb.u_loop.report_checker();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // ss_noload: starts at no load end soft start before SS_TIMEOUT
+  // ---------------------------------------------------------------------------
+  task automatic ss_noload();
+    int counts[2] = '{1, 8};
+    int index;
+    bit ok;
+    longint rail_at;
+    longint deadline;
+    real closed_us;
+    data_t margin;
+    string what;
+
+    index = 0;
+    foreach (counts[c])
+      for (int skip = 0; skip <= 1; skip++) begin
+        fresh_start(index);
+        tb.u_lib.set_defaults();
+        tb.u_lib.n_phase   = counts[c];
+        tb.u_lib.populated = (1 << counts[c]) - 1;
+        tb.u_lib.period    = tb.u_loop.arg_int("PERIOD", 900);
+        tb.u_lib.vin       = tb.u_loop.arg_real("VIN", 12.0);
+        tb.u_lib.skip_en   = skip[0];
+        tb.u_lib.zc_th     = ZC_TH_QUARTER_A;
+        tb.u_lib.configure();
+        tb.u_lib.rd(A_SKIP_MARGIN, margin);
+        what = $sformatf("ss_noload %0d: %0d ph, P %0d, Vin %.1f V, skip %0d, SKIP_MARGIN %0d",
+                         index, counts[c], tb.u_lib.period, tb.u_lib.vin, skip, margin);
+        check(margin == data_t'(RST_SKIP_MARGIN), $sformatf(
+              "%s: stimulus: SKIP_MARGIN %0d, not its reset value", what, margin));
+        wait_vin_seen();
+        while (!tb.u_dut.duty_valid) @(posedge i_clk);
+        mrm_plant_set("rload", 0.0);
+        tb.u_lib.set_load(0.0, 1000.0, 0);
+        mon_start(VREF_V);
+        rail_at = now();
+        tb.u_axi.zero_delay = 1;
+        tb.u_lib.wr(A_CTRL, tb.u_lib.ctrl_word(1));
+        tb.u_axi.zero_delay = 0;
+        deadline = rail_at + longint'((SS_TIMEOUT_US + 100.0) * CYCLES_PER_US);
+        while (mon_closed_at < 0 && !rail_stopped() && now() < deadline)
+          tb.u_lib.wait_cycles(100);
+        ok = mon_closed_at >= 0;
+        closed_us = ok ? real'(mon_closed_at - rail_at) / CYCLES_PER_US : -1.0;
+        if (ok) tb.u_lib.wait_us(50.0);
+        mon_on = 0;
+        $display(
+            "figure: %s: closed %.1f us after RAIL_EN (SS_TIMEOUT %.1f us), peak %.4f V, rail cause 0x%0h",
+            what, closed_us, SS_TIMEOUT_US, mon_vmax, tb.u_dut.rail_cause);
+        check(ok && closed_us < SS_TIMEOUT_US, $sformatf(
+              "%s: soft start not done before its timeout (closed %.1f us, rail cause 0x%0h)",
+              what,
+              closed_us,
+              tb.u_dut.rail_cause
+              ));
+        tb.u_lib.check_no_fault(what);
+        check_model(what);
+        index++;
+      end
+    tb.u_loop.report_checker();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // fp_exit: with the load line on, a step enters and FP_EXIT ends the pulse
+  // ---------------------------------------------------------------------------
+  localparam int FP_EXIT_ENTRY = 2560;
+  localparam int FP_EXIT_EXIT = 1280;
+  localparam int FP_EXIT_MAX_ON = 4;
+  localparam real FP_EXIT_FROM_A = 40.0;
+  localparam real FP_EXIT_TO_A = 200.0;
+  localparam int RLL_0P2_MOHM = 205;
+
+  task automatic fp_exit();
+    bit ok;
+    longint updates_r;
+    longint updates;
+    longint deadline;
+    int entered;
+    int exited;
+    int active_updates;
+    int e;
+    int fp_state;
+    int e_entry;
+    int e_exit;
+    real sp_entry;
+    real vout_entry;
+    real vout_exit;
+    string what;
+
+    tb.u_lib.set_defaults();
+    tb.u_lib.n_phase  = 8;
+    tb.u_lib.period   = tb.u_loop.arg_int("PERIOD", 360);
+    tb.u_lib.vin      = tb.u_loop.arg_real("VIN", 13.2);
+    tb.u_lib.ll_en    = 1;
+    tb.u_lib.rll      = RLL_0P2_MOHM | (tb.u_loop.arg_int("LL_K", 0) << 16);
+    tb.u_lib.fp_entry = FP_EXIT_ENTRY;
+    tb.u_lib.fp_exit  = FP_EXIT_EXIT;
+    tb.u_lib.fp_time  = (32 << 16) | FP_EXIT_MAX_ON;
+    what = $sformatf("fp_exit P %0d, Vin %.1f V, RLL 0x%05h, FP_ENTRY %0d FP_EXIT %0d FP_MAX_ON %0d",
+                     tb.u_lib.period, tb.u_lib.vin, tb.u_lib.rll, FP_EXIT_ENTRY, FP_EXIT_EXIT,
+                     FP_EXIT_MAX_ON);
+    $display("%s", what);
+    tb.u_lib.configure();
+    rail_start(ok);
+    if (!ok) return;
+    mon_start(VREF_V);
+    tb.u_lib.set_load(FP_EXIT_FROM_A, 5.0, 1);
+    tb.u_lib.wait_us(200.0);
+    mon_on = 0;
+    check(mon_fast_rises == 0 && !tb.u_dut.fast, $sformatf(
+          "%s: stimulus: %0d fast-path entries before the step", what, mon_fast_rises));
+
+    // Step, then follow the fast path update by update
+    mon_start(VREF_V);
+    tb.u_lib.set_load(FP_EXIT_TO_A, 1000.0, 0);
+    deadline       = now() + longint'(50.0 * CYCLES_PER_US);
+    updates_r      = mrm_ref_comp_get("updates");
+    entered        = 0;
+    exited         = 0;
+    active_updates = 0;
+    e_entry        = 0;
+    e_exit         = 0;
+    while (!exited && now() < deadline) begin
+      @(posedge i_clk);
+      updates = mrm_ref_comp_get("updates");
+      if (updates == updates_r) continue;
+      updates_r = updates;
+      e         = int'(mrm_ref_comp_get("e"));
+      fp_state  = int'(mrm_ref_comp_get("fp_state"));
+      if (!entered && fp_state == 1) begin
+        entered    = 1;
+        e_entry    = e;
+        vout_entry = mrm_plant_get("vout");
+        sp_entry   = VREF_V - real'(mrm_ref_comp_get("droop")) / 128.0 * 1.0e-3;
+      end else if (entered && fp_state == 1) begin
+        active_updates++;
+      end else if (entered) begin
+        active_updates++;
+        exited    = 1;
+        e_exit    = e;
+        vout_exit = mrm_plant_get("vout");
+      end
+    end
+    tb.u_lib.wait_us(100.0);
+    mon_on = 0;
+    $display(
+        "figure: %s: entry at e %0d (Vout %.4f V, %.2f mV under the setpoint %.4f V of the droop), exit after %0d updates at e %0d (Vout %.4f V), Vout min %.4f V, %0d entries",
+        what, e_entry, vout_entry, (sp_entry - vout_entry) * 1.0e3, sp_entry, active_updates,
+        e_exit, vout_exit, mon_vmin, mon_fast_rises);
+    check(entered, $sformatf("%s: no fast-path entry on the step", what));
+    check(exited && e_exit < FP_EXIT_EXIT && active_updates < FP_EXIT_MAX_ON, $sformatf(
+          "%s: the pulse did not end by FP_EXIT (exit %0d after %0d updates, e %0d)",
+          what,
+          exited,
+          active_updates,
+          e_exit
+          ));
+    check(vout_entry < sp_entry, $sformatf(
+          "%s: entry with Vout %.4f V above the setpoint %.4f V of the droop", what, vout_entry,
+          sp_entry));
+    check(mon_fast_rises == 1, $sformatf("%s: %0d entries on one step", what, mon_fast_rises));
+    tb.u_lib.check_no_fault(what);
+    check_model(what);
+    tb.u_loop.report_checker();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   task automatic run(input string name);
@@ -971,6 +1270,9 @@ module mrm_tests_startup
       "overload_step":     overload_step();
       "spread_nobal":      spread_nobal();
       "edge_settings":     edge_settings();
+      "rl3_prebias":       rl3_prebias();
+      "ss_noload":         ss_noload();
+      "fp_exit":           fp_exit();
       default:             check(0, $sformatf("unknown start-up test %s", name));
     endcase
   endtask
