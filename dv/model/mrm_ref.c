@@ -99,6 +99,20 @@ int64_t ref_droop(int64_t itot, int64_t rll, int ll_en)
   return d > 131071 ? 131071 : d;
 }
 
+// One total-current update of the droop filter. rll_reg is the RLL register,
+// LL_K in [19:16] and the load line in [15:0].
+int64_t ref_droop_filter(int64_t *xf, int64_t itot, int64_t rll_reg, int ll_en)
+{
+  int     k = (int)((rll_reg >> 16) & 0xF);
+  int64_t x = ll_en ? itot : 0;
+  int64_t ifl, d;
+
+  *xf = *xf + ref_asr(shl(x, 11) - *xf, k);
+  ifl = ref_rnd(*xf, 11);
+  d   = ref_rnd((rll_reg & 0xFFFF) * (ifl > 0 ? ifl : 0), 9);
+  return d > 131071 ? 131071 : d;
+}
+
 // =============================================================================
 // Divider and its clients
 // =============================================================================
@@ -316,21 +330,45 @@ static void reinit(ref_comp_t *c, int64_t e, int64_t u, int trunc)
   c->out_reinit = 1;
 }
 
-// Commits and a bank change, with the re-initialization when asked for
-static void apply_requests(ref_comp_t *c, int reinit_allowed, int64_t e, int64_t u, int trunc)
+// Shift of the DC part of P into the bank active after the boundary. The
+// histories are kept, and nothing moves when the shift is zero, leaves its
+// format or goes against a freeze rule of the integrator.
+static void bank_shift(ref_comp_t *c, int64_t e, int64_t g_old, int trunc)
 {
-  int wants_reinit = 0;
+  int64_t gd = c->bank[c->active].g - g_old;
+  int64_t d  = ref_term(gd, e, 4);
+  int64_t p0 = c->p1 + d;
+  int64_t p1 = c->p2 + d;
+  int64_t is = c->integ - shl(d, 4);
+
+  if (d == 0) return;
+  if (p0 != ref_sat(p0, 32) || p1 != ref_sat(p1, 32) || is != ref_sat(is, 36)) return;
+  if (c->fp_state == REF_FP_ACTIVE) return;
+  if (d < 0 && (c->high || trunc)) return;
+  if (d > 0 && c->low) return;
+  c->p1    = p0;
+  c->p2    = p1;
+  c->integ = is;
+  c->out_shift = 1;
+}
+
+// Commits and a bank change. In a closed update they shift the DC part of P
+// (shift_allowed), and the last closed-ramp update re-initializes on its own.
+static void apply_requests(ref_comp_t *c, int shift_allowed, int64_t e, int trunc)
+{
+  int     moved = 0;
+  int64_t g_old = c->bank[c->active].g;
 
   if (c->commit_pending) c->bank[c->commit_bank] = c->commit_coef;
   if (c->bank_pending) {
-    c->active    = c->bank_next;
-    wants_reinit = 1;
+    c->active = c->bank_next;
+    moved     = 1;
   }
-  if (c->commit_pending && c->commit_bank == c->active) wants_reinit = 1;
+  if (c->commit_pending && c->commit_bank == c->active) moved = 1;
   c->commit_pending = 0;
   c->bank_pending   = 0;
 
-  if (wants_reinit && reinit_allowed) reinit(c, e, u, trunc);
+  if (moved && shift_allowed) bank_shift(c, e, g_old, trunc);
 }
 
 // The slope trigger is armed by the settle count of the previous updates, and
@@ -467,7 +505,7 @@ static void closed_ramp_update(ref_comp_t *c, int64_t ed, int64_t um, int trunc)
   // The ramp ends with the output at most one raw code above its target
   u = c->out_u;
   if (c->tgt != 0 || trunc || e < -64 || e > ramp_band(c)) {
-    if (c->bank_pending || c->commit_pending) apply_requests(c, 1, e, u, trunc);
+    if (c->bank_pending || c->commit_pending) apply_requests(c, 1, e, trunc);
     return;
   }
 
@@ -482,7 +520,7 @@ static void closed_ramp_update(ref_comp_t *c, int64_t ed, int64_t um, int trunc)
 
   // Pending requests take their bank first, so that one re-initialization
   // uses the g of the bank that is active after the boundary.
-  if (c->bank_pending || c->commit_pending) apply_requests(c, 0, e, u, trunc);
+  if (c->bank_pending || c->commit_pending) apply_requests(c, 0, e, trunc);
   reinit(c, e, u, trunc);
 }
 
@@ -491,7 +529,7 @@ static void closed_update(ref_comp_t *c, int64_t e, int64_t err_raw, int trunc)
   fast_path(c, e, err_raw);
   law(c, e, trunc);
   c->ss_skip = c->cfg.skip_en && e <= -c->cfg.skip_margin;
-  if (c->bank_pending || c->commit_pending) apply_requests(c, 1, e, c->out_u, trunc);
+  if (c->bank_pending || c->commit_pending) apply_requests(c, 1, e, trunc);
 }
 
 int ref_comp_sample(ref_comp_t *c, int64_t cycle, int64_t err_raw, int64_t err_filt,
@@ -542,6 +580,7 @@ int ref_comp_sample(ref_comp_t *c, int64_t cycle, int64_t err_raw, int64_t err_f
   c->out_u_after  = 0;
   c->out_duty     = 0;
   c->out_reinit   = 0;
+  c->out_shift    = 0;
   c->out_handover = 0;
   c->out_release  = 0;
   c->out_aborted  = 0;
@@ -597,7 +636,7 @@ void ref_comp_rail(ref_comp_t *c, int64_t cycle, int rail_run)
     c->ss_skip   = 0;
     c->out_fast  = 0;
     loop_clear(c);
-    apply_requests(c, 0, 0, 0, 0);
+    apply_requests(c, 0, 0, 0);
   } else if (rail_run && c->state == REF_LOOP_OFF) {
     c->state = REF_LOOP_WAIT;
   }
@@ -638,7 +677,7 @@ void ref_comp_itot(ref_comp_t *c, int64_t cycle, int64_t itot, int64_t rll, int 
   }
   slot = (c->droop_head + c->droop_count) % REF_DROOP_QUEUE;
   c->droop_due[slot]  = cycle + 4;
-  c->droop_next[slot] = ref_droop(itot, rll, ll_en);
+  c->droop_next[slot] = ref_droop_filter(&c->droop_xf, itot, rll, ll_en);
   c->droop_count++;
 }
 
@@ -647,7 +686,7 @@ void ref_comp_bank(ref_comp_t *c, int64_t cycle, int bank)
 {
   c->bank_pending = 1;
   c->bank_next    = bank & 3;
-  if (!is_closed(shown_state(c, cycle))) apply_requests(c, 0, 0, 0, 0);
+  if (!is_closed(shown_state(c, cycle))) apply_requests(c, 0, 0, 0);
 }
 
 void ref_comp_commit(ref_comp_t *c, int64_t cycle, int bank, const ref_coef_t *coef)
@@ -656,7 +695,7 @@ void ref_comp_commit(ref_comp_t *c, int64_t cycle, int bank, const ref_coef_t *c
   c->commit_pending = 1;
   c->commit_bank    = bank & 3;
   c->commit_coef    = *coef;
-  if (!is_closed(shown_state(c, cycle))) apply_requests(c, 0, 0, 0, 0);
+  if (!is_closed(shown_state(c, cycle))) apply_requests(c, 0, 0, 0);
 }
 
 int64_t ref_comp_get(const ref_comp_t *c, const char *name, int *found)
@@ -684,6 +723,8 @@ int64_t ref_comp_get(const ref_comp_t *c, const char *name, int *found)
     {"drops", c->drops},
     {"updates", c->updates},
     {"reinit", c->out_reinit},
+    {"shift", c->out_shift},
+    {"droop_xf", c->droop_xf},
     {"handover", c->out_handover},
     {"release", c->out_release},
     {"aborted", c->out_aborted},

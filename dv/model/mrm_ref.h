@@ -30,6 +30,7 @@ int64_t ref_raw_acc(int64_t racc, int64_t code, int shift);
 int64_t ref_err_acc(int64_t facc, int64_t verr, int shift);
 int64_t ref_vin_acc(int64_t vacc, int64_t vin, int shift, int first);
 int64_t ref_droop(int64_t itot, int64_t rll, int ll_en);
+int64_t ref_droop_filter(int64_t *xf, int64_t itot, int64_t rll_reg, int ll_en);
 
 // -----------------------------------------------------------------------------
 // Divider and its clients
@@ -123,6 +124,7 @@ typedef struct {
   int64_t        rv_due;
   int            rv_ok;
   int64_t        droop;
+  int64_t        droop_xf;
   int64_t        droop_due[REF_DROOP_QUEUE];
   int64_t        droop_next[REF_DROOP_QUEUE];
   int            droop_head;
@@ -168,6 +170,7 @@ typedef struct {
   int64_t        out_slope;
   int            out_armed;
   int            out_reinit;
+  int            out_shift;
   int            out_handover;
   int            out_release;
   int            out_aborted;

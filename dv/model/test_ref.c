@@ -57,6 +57,39 @@ static void test_sense(void)
   check("droop cap", ref_droop(524287, 65535, 1), 131071);
   check("droop half up", ref_droop(1, 256, 1), 1);
   check("droop below half", ref_droop(1, 255, 1), 0);
+
+  // Droop filter: k = 0 passes the current, k = 2 moves a quarter of the way
+  {
+    int64_t xf = 0, d;
+    int     n, settled = -1;
+
+    check("filter k0", ref_droop_filter(&xf, 6400, 1024, 1), 12800);
+    check("filter k0 state", xf, 6400 << 11);
+    xf = 0;
+    check("filter k2 first", ref_droop_filter(&xf, 6400, (2 << 16) | 1024, 1), 3200);
+    check("filter k2 state", xf, 1600 << 11);
+    check("filter k2 second", ref_droop_filter(&xf, 6400, (2 << 16) | 1024, 1), 5600);
+    check("filter k2 off input decays", ref_droop_filter(&xf, 6400, (2 << 16) | 1024, 0), 4200);
+
+    // from below the state stops short of x << 11 by less than half an LSB of
+    // ifl, so a held current gives the unfiltered droop exactly
+    xf = 0;
+    for (n = 0; n < 20000; n++) {
+      d = ref_droop_filter(&xf, 12345, (10 << 16) | 205, 1);
+      if (settled < 0 && d == ref_droop(12345, 205, 1)) settled = n;
+    }
+    check("filter k10 reaches the unfiltered droop", d, ref_droop(12345, 205, 1));
+    check("filter k10 state short of the input", (12345 << 11) - xf < 1024, 1);
+    check("filter k10 settles", settled > 0, 1);
+
+    // from above it reaches x << 11 exactly
+    for (n = 0; n < 40000; n++) ref_droop_filter(&xf, 100, (10 << 16) | 205, 1);
+    check("filter k10 from above exact", xf, 100 << 11);
+    xf = 5 << 11;
+    check("filter negative current", ref_droop_filter(&xf, -6400, 1024, 1), 0);
+    xf = 0;
+    check("filter cap", ref_droop_filter(&xf, 524287, 65535, 1), 131071);
+  }
 }
 
 // =============================================================================
@@ -1422,8 +1455,9 @@ static void test_comp_banks(void)
   ref_coef_t kgh = {0, 8192, 0, 0, 0, 0, 16384};
 
   // e = 100 with bank 0: P = rnd(4096 * 100, 4) = 25600, I = 409600,
-  // u = (409600 + 409600) / 4096 = 200; bank 1 gives Pdc = rnd(8192 * 100, 4)
-  // = 51200 and Ir = (200 << 12) - (51200 << 4) = 0
+  // u = (409600 + 409600) / 4096 = 200. Bank 1: gd = 4096, d = 25600, so
+  // P[n] = 51200, P[n-1] = 0 + 25600 and I = 409600 - (25600 << 4) = 0; the
+  // e history stays
   comp_start(&c, 0x4000, 64);
   ref_comp_commit(&c, 0, 0, &k0);
   ref_comp_commit(&c, 0, 1, &k1);
@@ -1434,40 +1468,44 @@ static void test_comp_banks(void)
   ref_comp_sample(&c, 24, -2, -100, 1, 0);
   check("bank old u", get(&c, "u"), 200);
   check("bank old I", get(&c, "i36"), 409600);
-  check("bank reinit", get(&c, "reinit"), 1);
+  check("bank shift", get(&c, "shift"), 1);
+  check("bank no reinit", get(&c, "reinit"), 0);
   check("bank active", get(&c, "bank"), 1);
-  check("bank reinit I", get(&c, "state_i"), 0);
-  check("bank reinit P", get(&c, "state_p1"), 51200);
-  check("bank reinit P2", get(&c, "state_p2"), 51200);
-  check("bank reinit e", get(&c, "state_e2"), 100);
+  check("bank shift I", get(&c, "state_i"), 0);
+  check("bank shift P", get(&c, "state_p1"), 51200);
+  check("bank shift P[n-1]", get(&c, "state_p2"), 25600);
+  check("bank e[n] kept", get(&c, "state_e1"), 100);
+  check("bank e[n-1] kept", get(&c, "state_e2"), 0);
   ref_comp_duty(&c, 40);
   ref_comp_sample(&c, 48, -2, -100, 1, 0);
   check("bank steady P", get(&c, "p"), 51200);
   check("bank steady u", get(&c, "u"), 200);
 
-  // g = 0: Ir = 819200 above I[n] = 409600; a high update keeps I and P takes
-  // the rest, (819200 - 409600) >> 4
+  // g = 0: d = -25600 would raise I, and the update is high, so nothing moves
   comp_start(&c, 4000, 64);
   ref_comp_commit(&c, 0, 0, &k0);
   ref_comp_commit(&c, 0, 1, &kg0);
   comp_force(&c, REF_LOOP_CLOSED, 0);
   ref_comp_bank(&c, 1, 1);
   ref_comp_sample(&c, 24, -2, -100, 1, 0);
-  check("high reinit duty", get(&c, "duty"), 4000);
-  check("high reinit I", get(&c, "state_i"), 409600);
-  check("high reinit P", get(&c, "state_p1"), 25600);
+  check("high duty", get(&c, "duty"), 4000);
+  check("high no shift", get(&c, "shift"), 0);
+  check("high I", get(&c, "state_i"), 409600);
+  check("high P", get(&c, "state_p1"), 25600);
+  check("high bank", get(&c, "bank"), 1);
 
-  // the same without the clamp: I' = Ir and P = Pdc = 0
+  // the same without the clamp: P 0 and -25600, I = 409600 + 409600
   comp_start(&c, 0x4000, 64);
   ref_comp_commit(&c, 0, 0, &k0);
   ref_comp_commit(&c, 0, 1, &kg0);
   comp_force(&c, REF_LOOP_CLOSED, 0);
   ref_comp_bank(&c, 1, 1);
   ref_comp_sample(&c, 24, -2, -100, 1, 0);
-  check("free reinit I", get(&c, "state_i"), 819200);
-  check("free reinit P", get(&c, "state_p1"), 0);
+  check("free shift I", get(&c, "state_i"), 819200);
+  check("free shift P", get(&c, "state_p1"), 0);
+  check("free shift P[n-1]", get(&c, "state_p2"), -25600);
 
-  // g = 16384: Ir = 819200 - (102400 << 4) below I[n]; a low update keeps I
+  // g = 16384: d = 76800 would lower I, and the update is low
   comp_start(&c, 0x4000, 64);
   c.cfg.duty_min = 5000;
   ref_comp_commit(&c, 0, 0, &k0);
@@ -1475,22 +1513,44 @@ static void test_comp_banks(void)
   comp_force(&c, REF_LOOP_CLOSED, 0);
   ref_comp_bank(&c, 1, 1);
   ref_comp_sample(&c, 24, -2, -100, 1, 0);
-  check("low reinit duty", get(&c, "duty"), 5000);
-  check("low reinit I", get(&c, "state_i"), 409600);
-  check("low reinit P", get(&c, "state_p1"), 25600);
+  check("low duty", get(&c, "duty"), 5000);
+  check("low no shift", get(&c, "shift"), 0);
+  check("low I", get(&c, "state_i"), 409600);
+  check("low P", get(&c, "state_p1"), 25600);
 
-  // T: the increment is frozen, u = 100, Ir = 409600 limited to I[n] = 0
+  // the same g = 16384 with no clamp lowers I: 409600 - (76800 << 4)
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k0);
+  ref_comp_commit(&c, 0, 1, &kgh);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  ref_comp_bank(&c, 1, 1);
+  ref_comp_sample(&c, 24, -2, -100, 1, 0);
+  check("down shift I", get(&c, "state_i"), 409600 - 76800 * 16);
+  check("down shift P", get(&c, "state_p1"), 25600 + 76800);
+
+  // T: the increment is frozen (u = 100) and d = -25600 would raise I
   comp_start(&c, 0x4000, 64);
   ref_comp_commit(&c, 0, 0, &k0);
   ref_comp_commit(&c, 0, 1, &kg0);
   comp_force(&c, REF_LOOP_CLOSED, 0);
   ref_comp_bank(&c, 1, 1);
   ref_comp_sample(&c, 24, -2, -100, 1, 1);
-  check("trunc reinit u", get(&c, "u"), 100);
-  check("trunc reinit I", get(&c, "state_i"), 0);
-  check("trunc reinit P", get(&c, "state_p1"), 25600);
+  check("trunc u", get(&c, "u"), 100);
+  check("trunc no shift", get(&c, "shift"), 0);
+  check("trunc I", get(&c, "state_i"), 0);
+  check("trunc P", get(&c, "state_p1"), 25600);
 
-  // fast path: Ir = 409600 - (102400 << 4) would be below I[n] = 0, fast keeps I
+  // T does not hold a shift that lowers I: g = 16384, d = 76800
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k0);
+  ref_comp_commit(&c, 0, 1, &kgh);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  ref_comp_bank(&c, 1, 1);
+  ref_comp_sample(&c, 24, -2, -100, 1, 1);
+  check("trunc down shift", get(&c, "shift"), 1);
+  check("trunc down I", get(&c, "state_i"), -76800 * 16);
+
+  // fast path active after the update: nothing moves
   comp_start(&c, 0x4000, 64);
   c.cfg.fp_entry = 50;
   ref_comp_commit(&c, 0, 0, &k0);
@@ -1498,27 +1558,49 @@ static void test_comp_banks(void)
   comp_force(&c, REF_LOOP_CLOSED, 0);
   ref_comp_bank(&c, 1, 1);
   ref_comp_sample(&c, 24, -2, -100, 1, 0);
-  check("fast reinit fast", get(&c, "fast"), 1);
-  check("fast reinit I", get(&c, "state_i"), 0);
-  check("fast reinit P", get(&c, "state_p1"), 25600);
+  check("fast fast", get(&c, "fast"), 1);
+  check("fast no shift", get(&c, "shift"), 0);
+  check("fast I", get(&c, "state_i"), 0);
+  check("fast P", get(&c, "state_p1"), 25600);
 
-  // a commit to the active bank re-initializes, one to another bank only writes
+  // P[n] + d outside s32: nothing moves
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k0);
+  ref_comp_commit(&c, 0, 1, &kgh);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  c.p1 = 2147483647 - 25600 - 1000;
+  c.p2 = 0;
+  ref_comp_bank(&c, 1, 1);
+  ref_comp_sample(&c, 24, -2, -100, 1, 0);
+  check("s32 limit no shift", get(&c, "shift"), 0);
+
+  // a commit to the active bank shifts by the change of g, one to another bank
+  // only writes
   comp_start(&c, 0x4000, 64);
   ref_comp_commit(&c, 0, 0, &k0);
   comp_force(&c, REF_LOOP_CLOSED, 0);
   ref_comp_commit(&c, 1, 2, &k1);
   ref_comp_sample(&c, 24, -2, -100, 1, 0);
-  check("other bank no reinit", get(&c, "reinit"), 0);
+  check("other bank no shift", get(&c, "shift"), 0);
   check("other bank written", c.bank[2].g, 8192);
   ref_comp_duty(&c, 40);
   ref_comp_commit(&c, 41, 0, &kg0);
   ref_comp_commit(&c, 42, 0, &k1);
   check("second commit ignored", c.commit_coef.g, 0);
   ref_comp_sample(&c, 48, -2, -100, 1, 0);
-  check("active bank reinit", get(&c, "reinit"), 1);
+  check("active bank shift", get(&c, "shift"), 1);
   check("active bank committed", c.bank[0].g, 0);
+  check("active bank I", get(&c, "state_i"), 819200 + 409600);
+  check("active bank P", get(&c, "state_p1"), 0);
+  check("active bank P[n-1]", get(&c, "state_p2"), 0);
 
-  // bank change and commit at one boundary: the committed bank 3 after it
+  // the same coefficients committed again move nothing
+  ref_comp_duty(&c, 60);
+  ref_comp_commit(&c, 61, 0, &kg0);
+  ref_comp_sample(&c, 72, -2, -100, 1, 0);
+  check("same g no shift", get(&c, "shift"), 0);
+
+  // bank change and commit at one boundary: one shift to the committed g
   comp_start(&c, 0x4000, 64);
   ref_comp_commit(&c, 0, 0, &k0);
   comp_force(&c, REF_LOOP_CLOSED, 0);
@@ -1527,6 +1609,63 @@ static void test_comp_banks(void)
   ref_comp_sample(&c, 24, -2, -100, 1, 0);
   check("joint boundary bank", get(&c, "bank"), 3);
   check("joint boundary P", get(&c, "state_p1"), 51200);
+  check("joint boundary I", get(&c, "state_i"), 0);
+}
+
+// u sequence of a closed run with an error step, and a bank change requested
+// before update change_at (none when negative)
+#define BANK_RUN 40
+static void bank_run(const ref_coef_t *from, const ref_coef_t *to, int change_at,
+                     int64_t step_at, int64_t err, int64_t *u)
+{
+  ref_comp_t c;
+  int        n;
+  int64_t    t = 24;
+
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, from);
+  ref_comp_commit(&c, 0, 1, to);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  for (n = 0; n < BANK_RUN; n++) {
+    if (n == change_at) ref_comp_bank(&c, t - 2, 1);
+    ref_comp_sample(&c, t, 0, n >= step_at ? -err : 0, 1, 0);
+    u[n] = get(&c, "u");
+    ref_comp_duty(&c, t + 18);
+    t += 36;
+  }
+}
+
+// A bank change keeps the transient part of P. With a lead of b0 = 3g,
+// b1 = -2g and e stepping by 1280, a change at any offset 0 to 10 updates
+// after the step to a bank of the same g gives the no-change u sequence bit
+// for bit. So does a change to a bank of twice the g and twice the lead,
+// because P of the old bank is at its DC part gE from the update after the
+// step on, so u only moves between P and I, and every term is exact. Setting
+// P to g x e at the change instead would freeze the lead into I. With a pole
+// at 0.5 a change at a steady e keeps u within 1 LSB of the no-change run.
+static void test_comp_bank_shift_sequence(void)
+{
+  ref_coef_t lead  = {64, 12288, -8192, 0, 0, 0, 4096};
+  ref_coef_t lead2 = {64, 24576, -16384, 0, 0, 0, 8192};
+  ref_coef_t pole  = {64, 2048, 0, 0, -2097152, 0, 4096};
+  ref_coef_t pole2 = {64, 4096, 0, 0, -2097152, 0, 8192};
+  int64_t    base[BANK_RUN], run[BANK_RUN];
+  int        offset, n, same = 0, doubled = 0, near = 0;
+
+  bank_run(&lead, &lead, -1, 5, 1280, base);
+  for (offset = 0; offset <= 10; offset++) {
+    bank_run(&lead, &lead, 5 + offset, 5, 1280, run);
+    for (n = 0; n < BANK_RUN; n++) same += run[n] != base[n];
+    bank_run(&lead, &lead2, 5 + offset, 5, 1280, run);
+    for (n = 0; n < BANK_RUN; n++) doubled += run[n] != base[n];
+  }
+  check("bank change to the same g, u sequence bit for bit", same, 0);
+  check("bank change to twice the g and lead, u sequence bit for bit", doubled, 0);
+
+  bank_run(&pole, &pole, -1, 2, 1280, base);
+  bank_run(&pole, &pole2, 20, 2, 1280, run);
+  for (n = 0; n < BANK_RUN; n++) near += run[n] - base[n] > 1 || base[n] - run[n] > 1;
+  check("bank change at a steady e, u within 1 LSB", near, 0);
 }
 
 static void test_comp_bank_soft_start(void)
@@ -1590,7 +1729,9 @@ static void test_comp_bank_soft_start(void)
   check("last update request waits", get(&c, "bank_pending"), 1);
   ref_comp_duty(&c, 40);
   ref_comp_sample(&c, 48, 0, -100, 1, 0);
-  check("first closed reinit", get(&c, "reinit"), 1);
+  check("first closed no reinit", get(&c, "reinit"), 0);
+  check("first closed same g no shift", get(&c, "shift"), 0);
+  check("first closed request applied", get(&c, "bank_pending"), 0);
   check("first closed P", get(&c, "state_p1"), 25600);
 }
 
@@ -1824,6 +1965,7 @@ int main(void)
   test_comp_rv();
   test_comp_rail_stop();
   test_comp_banks();
+  test_comp_bank_shift_sequence();
   test_comp_bank_soft_start();
   test_comp_twin();
   test_plant();
