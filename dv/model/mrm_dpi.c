@@ -186,17 +186,29 @@ int mrm_ref_oncount(int dp, int period, int acc_in, int min_on, int min_off, int
   return on;
 }
 
-int mrm_ref_pulse(int dp, int period, int acc_in, int carry_in, int min_on, int min_off,
-                  int skip_mode, int oc_hold, int open_skip, int output_rule, int *acc_out,
+int mrm_ref_pulse(int dp, int period, int step, int acc_in, int carry_in, int min_on,
+                  int min_off, int oc_hold, int open_skip, int output_rule, int *acc_out,
                   int *carry_out, int *skipped, int *row)
 {
-  ref_pulse_t r = ref_pulse(dp, period, acc_in, carry_in & 0xFF, min_on, min_off, skip_mode != 0,
+  ref_pulse_t r = ref_pulse(dp, period, step, acc_in, carry_in & 0xFF, min_on, min_off,
                             oc_hold != 0, open_skip != 0, output_rule != 0);
   *acc_out   = (int)r.acc;
   *carry_out = (int)r.carry;
   *skipped   = r.skipped;
   *row       = r.row;
   return (int)r.on;
+}
+
+void mrm_ref_ramp_steps(int itot, int n, int *r_out, int *r_in)
+{
+  ref_ramp_t r = ref_ramp_steps(itot, n);
+  *r_out = (int)r.r_out;
+  *r_in  = (int)r.r_in;
+}
+
+int mrm_ref_ramp_on(int n_out, int r_out, int n_in, int r_in, int m)
+{
+  return (int)ref_ramp_on(n_out, r_out, n_in, r_in, m);
 }
 
 int mrm_ref_output_rule(int skip_mode, int loop_state, int ss_skip, int ramp_in, int member_mask,
@@ -276,9 +288,9 @@ void mrm_ref_comp_rv(int64_t cycle, int rv_valid, int rv, int rv_ok)
   ref_comp_rv(comp(), cycle, rv_valid != 0, rv, rv_ok != 0);
 }
 
-void mrm_ref_comp_itot(int64_t cycle, int itot, int rll, int ll_en)
+void mrm_ref_comp_itot(int64_t cycle, int itot, int rll, int ll_en, int ll_k)
 {
-  ref_comp_itot(comp(), cycle, itot, rll, ll_en != 0);
+  ref_comp_itot(comp(), cycle, itot, (rll & 0xFFFF) | ((int64_t)(ll_k & 0xF) << 16), ll_en != 0);
 }
 
 void mrm_ref_comp_bank(int64_t cycle, int bank)

@@ -54,6 +54,11 @@ static int64_t clamp64(int64_t x, int64_t lo, int64_t hi)
   return x > hi ? hi : x < lo ? lo : x;
 }
 
+static int64_t min_i64(int64_t a, int64_t b)
+{
+  return a < b ? a : b;
+}
+
 static int64_t shl(int64_t x, int s)
 {
   return x * ((int64_t)1 << s);
@@ -168,16 +173,20 @@ int64_t ref_slot_offset(int64_t j, int64_t period, int64_t n)
   return (2 * j * period + n) / (2 * n);
 }
 
-// A period start decided by the first row that applies. The dither
-// accumulator advances in every row.
-ref_pulse_t ref_pulse(int64_t dp, int64_t period, int64_t acc_in, int64_t carry_in,
-                      int64_t min_on, int64_t min_off, int skip_mode, int oc_hold,
+// A period start decided by the first row that applies. The rows are the same
+// with diode emulation on or off, and the dither accumulator advances in
+// every row. step is the ramp step A of the phase.
+ref_pulse_t ref_pulse(int64_t dp, int64_t period, int64_t step, int64_t acc_in,
+                      int64_t carry_in, int64_t min_on, int64_t min_off, int oc_hold,
                       int open_skip, int output_rule)
 {
   ref_pulse_t r;
-  int64_t     prod = clamp64(dp, 0, 65535) * period;
-  int64_t     sum  = (acc_in & 0xFFFF) + (prod & 0xFFFF);
-  int64_t     on   = (prod >> 16) + (sum >> 16);
+  int64_t     prod = clamp64(dp, 0, 65535) * period + step;
+  int64_t     sum, on;
+
+  if (prod < 0) prod = 0;
+  sum = (acc_in & 0xFFFF) + (prod & 0xFFFF);
+  on  = (prod >> 16) + (sum >> 16);
 
   r.acc     = sum & 0xFFFF;
   r.carry   = carry_in;
@@ -194,11 +203,6 @@ ref_pulse_t ref_pulse(int64_t dp, int64_t period, int64_t acc_in, int64_t carry_
     r.row     = REF_ROW_FULL;
     r.on      = on;
     r.skipped = 0;
-  } else if (!skip_mode) {
-    r.row     = REF_ROW_RAISED;
-    r.on      = min_on;
-    r.carry   = 0;
-    r.skipped = 0;
   } else if (carry_in + on >= min_on) {
     r.row     = REF_ROW_CARRIED;
     r.on      = min_on;
@@ -212,15 +216,43 @@ ref_pulse_t ref_pulse(int64_t dp, int64_t period, int64_t acc_in, int64_t carry_
   return r;
 }
 
-// The on-count of a period start with an empty carry and nothing forced
+// The on-count of a period start with an empty carry, no ramp and nothing forced
 int64_t ref_oncount(int64_t dp, int64_t period, int64_t acc_in, int64_t min_on,
                     int64_t min_off, int skip_mode, int64_t *acc_out, int *skipped)
 {
-  ref_pulse_t r = ref_pulse(dp, period, acc_in, 0, min_on, min_off, skip_mode, 0, 0, 0);
+  ref_pulse_t r = ref_pulse(dp, period, 0, acc_in, 0, min_on, min_off, 0, 0, 0);
 
+  (void)skip_mode;
   *acc_out = r.acc;
   *skipped = r.skipped;
   return r.on;
+}
+
+// =============================================================================
+// Ramp steps
+// =============================================================================
+
+static const int64_t ramp_rcp[9] = {0, 65536, 32768, 21845, 16384, 13107, 10923, 9362, 8192};
+
+#define RAMP_STEP_MAX (((int64_t)1 << 22) - 1)
+
+// Share per phase of a total-current update and the two steps, in on-counts
+// with 16 fraction bits
+ref_ramp_t ref_ramp_steps(int64_t itot, int n)
+{
+  ref_ramp_t r;
+
+  r.q     = (n <= 0 || n > 8) ? 0 : ((itot > 0 ? itot : 0) * ramp_rcp[n] + 32768) >> 16;
+  r.r_out = min_i64(384 * r.q, RAMP_STEP_MAX);
+  r.r_in  = min_i64((3511 * r.q + 4) >> 3, RAMP_STEP_MAX);
+  return r;
+}
+
+// Step of an ON phase, which takes the opposite of the ramping phases' steps
+int64_t ref_ramp_on(int n_out, int64_t r_out, int n_in, int64_t r_in, int m)
+{
+  if (m <= 0 || m > 8) return 0;
+  return ref_rnd(((int64_t)n_out * r_out - (int64_t)n_in * r_in) * ramp_rcp[m], 16);
 }
 
 // Output rule of a phase at its period start. dcm_mask holds the held flags of

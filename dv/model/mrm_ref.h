@@ -55,10 +55,11 @@ int64_t ref_slot_offset(int64_t j, int64_t period, int64_t n);
 int64_t ref_oncount(int64_t dp, int64_t period, int64_t acc_in, int64_t min_on,
                     int64_t min_off, int skip_mode, int64_t *acc_out, int *skipped);
 
-// Rows of the period table of a light-load period start
+// Rows of the period table of a light-load period start, numbered as before
+// the row that raised short on-counts in forced conduction was removed
 enum {
   REF_ROW_OC_HOLD = 1, REF_ROW_OPEN_SKIP = 2, REF_ROW_OUTPUT = 3, REF_ROW_FULL = 4,
-  REF_ROW_RAISED = 5, REF_ROW_CARRIED = 6, REF_ROW_COLLECT = 7
+  REF_ROW_CARRIED = 6, REF_ROW_COLLECT = 7
 };
 
 typedef struct {
@@ -69,9 +70,19 @@ typedef struct {
   int     row;
 } ref_pulse_t;
 
-ref_pulse_t ref_pulse(int64_t dp, int64_t period, int64_t acc_in, int64_t carry_in,
-                      int64_t min_on, int64_t min_off, int skip_mode, int oc_hold,
+ref_pulse_t ref_pulse(int64_t dp, int64_t period, int64_t step, int64_t acc_in,
+                      int64_t carry_in, int64_t min_on, int64_t min_off, int oc_hold,
                       int open_skip, int output_rule);
+
+// Ramp steps of a joining or leaving phase
+typedef struct {
+  int64_t q;
+  int64_t r_out;
+  int64_t r_in;
+} ref_ramp_t;
+
+ref_ramp_t ref_ramp_steps(int64_t itot, int n);
+int64_t    ref_ramp_on(int n_out, int64_t r_out, int n_in, int64_t r_in, int m);
 int         ref_output_rule(int skip_mode, int loop_state, int ss_skip, int ramp_in,
                             unsigned member_mask, unsigned dcm_mask);
 
@@ -185,7 +196,8 @@ void    ref_comp_duty(ref_comp_t *c, int64_t cycle);
 void    ref_comp_rail(ref_comp_t *c, int64_t cycle, int rail_run);
 void    ref_comp_ff(ref_comp_t *c, int64_t cycle, int ff_valid, int64_t ff, int ff_stale);
 void    ref_comp_rv(ref_comp_t *c, int64_t cycle, int rv_valid, int64_t rv, int rv_ok);
-void    ref_comp_itot(ref_comp_t *c, int64_t cycle, int64_t itot, int64_t rll, int ll_en);
+// rll_reg is the RLL register, LL_K in [19:16]
+void    ref_comp_itot(ref_comp_t *c, int64_t cycle, int64_t itot, int64_t rll_reg, int ll_en);
 void    ref_comp_bank(ref_comp_t *c, int64_t cycle, int bank);
 void    ref_comp_commit(ref_comp_t *c, int64_t cycle, int bank, const ref_coef_t *coef);
 int64_t ref_comp_get(const ref_comp_t *c, const char *name, int *found);

@@ -176,15 +176,16 @@ static void test_dpwm(void)
   check("on 1/16 acc", acc, 32768);
   check("on carry", ref_oncount(4096, 360, 32768, 11, 18, 0, &acc, &skipped), 23);
   check("on carry acc", acc, 0);
-  check("on min", ref_oncount(1000, 360, 0, 11, 18, 0, &acc, &skipped), 11);
-  check("on min not skipped", skipped, 0);
-  check("on min acc", acc, 32320);
+  check("on short, empty carry", ref_oncount(1000, 360, 0, 11, 18, 0, &acc, &skipped), 0);
+  check("on short skipped in forced conduction", skipped, 1);
+  check("on short acc", acc, 32320);
   ref_oncount(1000, 360, 0, 11, 18, 1, &acc, &skipped);
   check("on skip", skipped, 1);
   check("on skip acc", acc, 32320);
   check("on max", ref_oncount(65535, 360, 0, 11, 18, 0, &acc, &skipped), 342);
   check("on max acc", acc, 65176);
-  check("on negative", ref_oncount(-5, 360, 0, 11, 18, 0, &acc, &skipped), 11);
+  check("on negative", ref_oncount(-5, 360, 0, 11, 18, 0, &acc, &skipped), 0);
+  check("on negative skipped", skipped, 1);
 }
 
 // Short-pulse carry at P = 360, MIN_ON 11, MIN_OFF 18. dp 1000 gives
@@ -193,47 +194,81 @@ static void test_dpwm_carry(void)
 {
   ref_pulse_t r;
 
-  r = ref_pulse(1000, 360, 0, 0, 11, 18, 1, 0, 0, 0);
+  r = ref_pulse(1000, 360, 0, 0, 0, 11, 18, 0, 0, 0);
   check("collect row", r.row, REF_ROW_COLLECT);
   check("collect skipped", r.skipped, 1);
   check("collect carry", r.carry, 5);
   check("collect acc", r.acc, 32320);
-  r = ref_pulse(1000, 360, r.acc, r.carry, 11, 18, 1, 0, 0, 0);
+  r = ref_pulse(1000, 360, 0, r.acc, r.carry, 11, 18, 0, 0, 0);
   check("collect again", r.carry, 10);
   check("collect again acc", r.acc, 64640);
-  r = ref_pulse(1000, 360, r.acc, r.carry, 11, 18, 1, 0, 0, 0);
+  r = ref_pulse(1000, 360, 0, r.acc, r.carry, 11, 18, 0, 0, 0);
   check("carried row", r.row, REF_ROW_CARRIED);
   check("carried pulse is MIN_ON", r.on, 11);
   check("carried remainder", r.carry, 5);
   check("carried dither acc", r.acc, 31424);
 
-  r = ref_pulse(4096, 360, 0, 7, 11, 18, 1, 0, 0, 0);
+  r = ref_pulse(4096, 360, 0, 0, 7, 11, 18, 0, 0, 0);
   check("full row", r.row, REF_ROW_FULL);
   check("full pulse", r.on, 22);
   check("full keeps carry", r.carry, 7);
 
-  r = ref_pulse(4096, 360, 0, 9, 11, 18, 1, 0, 0, 1);
+  r = ref_pulse(4096, 360, 0, 0, 9, 11, 18, 0, 0, 1);
   check("output rule row", r.row, REF_ROW_OUTPUT);
   check("output rule skips a full pulse", r.skipped, 1);
   check("output rule clears carry", r.carry, 0);
   check("output rule advances acc", r.acc, 32768);
-  r = ref_pulse(1000, 360, 0, 9, 11, 18, 1, 0, 0, 1);
+  r = ref_pulse(1000, 360, 0, 0, 9, 11, 18, 0, 0, 1);
   check("output rule over a due carry", r.skipped, 1);
 
-  r = ref_pulse(4096, 360, 0, 9, 11, 18, 1, 1, 0, 1);
+  r = ref_pulse(4096, 360, 0, 0, 9, 11, 18, 1, 0, 1);
   check("hold first", r.row, REF_ROW_OC_HOLD);
   check("hold keeps carry", r.carry, 9);
-  r = ref_pulse(4096, 360, 0, 9, 11, 18, 1, 0, 1, 1);
+  r = ref_pulse(4096, 360, 0, 0, 9, 11, 18, 0, 1, 1);
   check("open skip before output rule", r.row, REF_ROW_OPEN_SKIP);
   check("open skip keeps carry", r.carry, 9);
 
-  r = ref_pulse(1000, 360, 0, 9, 11, 18, 0, 0, 0, 0);
-  check("raised row", r.row, REF_ROW_RAISED);
-  check("raised pulse", r.on, 11);
-  check("raised clears carry", r.carry, 0);
+  // The rows hold in forced conduction too: 1000 x 360 is 5 counts, carried
+  // with 9 to one MIN_ON pulse and 3 left; nothing raises a short on-count
+  r = ref_pulse(1000, 360, 0, 0, 9, 11, 18, 0, 0, 0);
+  check("carry row in any mode", r.row, REF_ROW_CARRIED);
+  check("carry pulse in any mode", r.on, 11);
+  check("carry remainder in any mode", r.carry, 3);
+  r = ref_pulse(1000, 360, 0, 0, 0, 11, 18, 0, 0, 0);
+  check("short on-count not raised", r.skipped, 1);
 
-  r = ref_pulse(1000, 360, 0, 9, 11, 352, 1, 0, 0, 0);
+  // Ramp step added to the product: 4096 x 360 = 22.5 counts, + 3 counts
+  r = ref_pulse(4096, 360, 196608, 0, 0, 11, 18, 0, 0, 0);
+  check("step adds counts", r.on, 25);
+  check("step keeps the fraction", r.acc, 32768);
+  r = ref_pulse(4096, 360, -196608, 0, 0, 11, 18, 0, 0, 0);
+  check("step removes counts", r.on, 19);
+  r = ref_pulse(100, 360, -100000, 0, 4, 11, 18, 0, 0, 0);
+  check("step cut at zero, row", r.row, REF_ROW_COLLECT);
+  check("step cut at zero, carry", r.carry, 4);
+  check("step cut at zero, acc", r.acc, 0);
+
+  r = ref_pulse(1000, 360, 0, 0, 9, 11, 352, 0, 0, 0);
   check("carried pulse limited by MIN_OFF", r.on, 8);
+
+  // Ramp steps at 120 A over 8 phases: q = 15 A (960), R_OUT = 384 q (1/8 of
+  // the share at 3 counts per ampere), R_IN = (3511 q + 4) >> 3 (1/7 of it)
+  {
+    ref_ramp_t m = ref_ramp_steps(7680, 8);
+    check("ramp share", m.q, 960);
+    check("ramp out step", m.r_out, 368640);
+    check("ramp in step", m.r_in, 421320);
+    m = ref_ramp_steps(7680, 0);
+    check("ramp no phase", m.q + m.r_out + m.r_in, 0);
+    m = ref_ramp_steps(-64, 4);
+    check("ramp negative current", m.q, 0);
+    m = ref_ramp_steps(524287, 1);
+    check("ramp out step limit", m.r_out, 4194303);
+    check("ramp in step limit", m.r_in, 4194303);
+    check("ramp ON step, one out over 7", ref_ramp_on(1, 368640, 0, 421320, 7), 52661);
+    check("ramp ON step, one out two in over 6", ref_ramp_on(1, 368640, 2, 421320, 6), -79002);
+    check("ramp ON step, no ON phase", ref_ramp_on(1, 368640, 0, 0, 0), 0);
+  }
 
   check("rule with every phase in DCM",
         ref_output_rule(1, REF_LOOP_CLOSED, 1, 0, 0x0F, 0x0F), 1);
@@ -262,7 +297,7 @@ static void test_dpwm_carry_sweep(void)
     carry  = 0;
     charge = 0.0;
     for (n = 0; n < 1000; n++) {
-      r     = ref_pulse(dp, 360, acc, carry, 11, 18, 1, 0, 0, 0);
+      r     = ref_pulse(dp, 360, 0, acc, carry, 11, 18, 0, 0, 0);
       acc   = r.acc;
       carry = r.carry;
       if (!r.skipped) {
@@ -275,6 +310,27 @@ static void test_dpwm_carry_sweep(void)
   }
   check("sweep charge never falls", falls, 0);
   check("sweep no pulse below MIN_ON", pulses_below, 0);
+
+  // The on-counts delivered over 1000 periods equal the commanded counts to
+  // within the carry left over (below MIN_ON) and one dither count, down to a
+  // duty of zero, so no floor sits under the duty
+  {
+    int64_t delivered, commanded, off_by = 0;
+    for (dp = 0; dp <= 4000; dp += 8) {
+      acc       = 0;
+      carry     = 0;
+      delivered = 0;
+      for (n = 0; n < 1000; n++) {
+        r     = ref_pulse(dp, 360, 0, acc, carry, 11, 18, 0, 0, 0);
+        acc   = r.acc;
+        carry = r.carry;
+        if (!r.skipped) delivered += r.on;
+      }
+      commanded = (dp * 360 * 1000) >> 16;
+      if (delivered + carry < commanded || delivered + carry > commanded + 1) off_by++;
+    }
+    check("sweep delivered counts equal the commanded counts", off_by, 0);
+  }
 }
 
 // =============================================================================

@@ -98,11 +98,11 @@ package mrm_dpi_pkg;
   import "DPI-C" function int mrm_ref_pulse(
     input  int dp,
     input  int period,
+    input  int step,
     input  int acc_in,
     input  int carry_in,
     input  int min_on,
     input  int min_off,
-    input  int skip_mode,
     input  int oc_hold,
     input  int open_skip,
     input  int output_rule,
@@ -110,6 +110,19 @@ package mrm_dpi_pkg;
     output int carry_out,
     output int skipped,
     output int row
+  );
+  import "DPI-C" function void mrm_ref_ramp_steps(
+    input  int itot,
+    input  int n,
+    output int r_out,
+    output int r_in
+  );
+  import "DPI-C" function int mrm_ref_ramp_on(
+    input int n_out,
+    input int r_out,
+    input int n_in,
+    input int r_in,
+    input int m
   );
   import "DPI-C" function int mrm_ref_output_rule(
     input int skip_mode,
@@ -173,7 +186,8 @@ package mrm_dpi_pkg;
     input longint cycle,
     input int itot,
     input int rll,
-    input int ll_en
+    input int ll_en,
+    input int ll_k
   );
   import "DPI-C" function void mrm_ref_comp_bank(
     input longint cycle,

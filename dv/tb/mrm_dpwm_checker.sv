@@ -33,7 +33,9 @@ module mrm_dpwm_checker
     input logic        [     NPH-1:0]               i_truncate,
     input logic        [     NPH-1:0]               i_oc_hold,
     input logic        [     NPH-1:0]               i_drive_ok,
-    input logic        [     NPH-1:0]               i_force_low
+    input logic        [     NPH-1:0]               i_force_low,
+    input logic                                     i_itot_valid,
+    input itot_t                                    i_itot
 );
 
   localparam int LAT_OC_MAX = 5;
@@ -253,7 +255,6 @@ module mrm_dpwm_checker
   int     duty_reg_r;
   int     duty_hist    [HIST];
   int     trim_hist    [ NPH] [HIST];
-  bit     skip_hist    [HIST];
   int     dp_hist      [ NPH] [HIST];
   int     corr_hist    [ NPH] [HIST];
   longint bias_acc_r   [ NPH];
@@ -276,16 +277,57 @@ module mrm_dpwm_checker
   bit          launch_prev_r   [NPH];
   bit          ss_skip_prev_r;
   bit          skip_mode_prev_r;
+  bit          skip_mode_prev2_r;
   loop_state_e loop_prev_r;
+
+  // Ramp steps (Block Specification, section 8.6). The steps of a
+  // total-current update hold from three cycles after its strobe, and the A
+  // that a channel takes in cycle t is formed from the inputs of t - 2.
+  localparam int STEP_HOLD_LAG = 3;
+  localparam int STEP_FORM_LAG = 2;
+  localparam int STEP_ALIGN = 2;
+  int     r_out_r;
+  int     r_in_r;
+  int     r_out_next_r;
+  int     r_in_next_r;
+  longint r_due_r;
+  int     step_form_r [NPH] [STEP_FORM_LAG];
+  int     step_hist   [NPH] [HIST];
+
+  // Step of every phase from the inputs of this cycle
+  function automatic void ramp_steps_now(output int step[NPH]);
+    int n_in;
+    int n_out;
+    int n_on;
+    int on_step;
+    n_in  = 0;
+    n_out = 0;
+    n_on  = 0;
+    for (int p = 0; p < NPH; p++) begin
+      if (!member_now[p]) continue;
+      if (i_ramp_in[p]) n_in++;
+      else if (i_ramp[p] && i_switching[p]) n_out++;
+      else if (i_switching[p] && !i_ramp[p]) n_on++;
+    end
+    on_step = mrm_ref_ramp_on(n_out, r_out_r, n_in, r_in_r, n_on);
+    for (int p = 0; p < NPH; p++) begin
+      if (!member_now[p]) step[p] = 0;
+      else if (i_ramp_in[p]) step[p] = r_in_r;
+      else if (i_ramp[p] && i_switching[p]) step[p] = -r_out_r;
+      else if (i_switching[p] && !i_ramp[p]) step[p] = on_step;
+      else step[p] = 0;
+    end
+  endfunction
 
   function automatic bit skip_mode_now();
     return i_cfg.skip_en || (i_loop_state inside {LOOP_WAIT, LOOP_SS, LOOP_SS_CLOSED});
   endfunction
 
-  // The carry is cleared after a cycle with skip mode off, the loop OFF or the
-  // phase outside the switching set
+  // The carry is cleared after the cycle in which diode emulation is released,
+  // a cycle with the loop OFF or the phase outside the switching set
   function automatic bit carry_clear_prev(input int p);
-    return !skip_mode_prev_r || loop_prev_r == LOOP_OFF || !member_prev_r[p];
+    return (!skip_mode_prev_r && skip_mode_prev2_r) || loop_prev_r == LOOP_OFF ||
+        !member_prev_r[p];
   endfunction
 
   // The flag taken at a period start, which the clear of a phase that was not
@@ -436,6 +478,8 @@ module mrm_dpwm_checker
     bit found;
     bit disturb;
     bit dup;
+    int tried_dp[$];
+    int tried_step[$];
     bit forced;
     int periods[WRAP_LAG+2];
     bit hold_opt[2];
@@ -453,7 +497,6 @@ module mrm_dpwm_checker
       wrap_check_r = 0;
       for (int k = 0; k < HIST; k++) begin
         duty_hist[k] = 0;
-        skip_hist[k] = 0;
       end
       for (int p = 0; p < NPH; p++) begin
         for (int k = 0; k < HIST; k++) begin
@@ -474,21 +517,48 @@ module mrm_dpwm_checker
         member_prev_r[p]  = 0;
         launch_prev_r[p]  = 0;
       end
-      ss_skip_prev_r   = 0;
-      skip_mode_prev_r = 0;
-      loop_prev_r      = LOOP_OFF;
+      ss_skip_prev_r    = 0;
+      skip_mode_prev_r  = 0;
+      skip_mode_prev2_r = 0;
+      loop_prev_r       = LOOP_OFF;
+      r_out_r           = 0;
+      r_in_r            = 0;
+      r_due_r           = -1;
+      for (int p = 0; p < NPH; p++) begin
+        for (int k = 0; k < STEP_FORM_LAG; k++) step_form_r[p][k] = 0;
+        for (int k = 0; k < HIST; k++) step_hist[p][k] = 0;
+      end
     end else begin
       // Histories, newest first
       for (int k = HIST - 1; k > 0; k--) begin
         duty_hist[k] = duty_hist[k-1];
-        skip_hist[k] = skip_hist[k-1];
         for (int p = 0; p < NPH; p++) begin
           trim_hist[p][k] = trim_hist[p][k-1];
           corr_hist[p][k] = corr_hist[p][k-1];
         end
       end
       duty_hist[0] = duty_reg_r;
-      skip_hist[0] = skip_mode_now();
+
+      // Ramp steps: hold the steps due now, take a new update, then form A
+      if (r_due_r >= 0 && c >= r_due_r) begin
+        r_out_r = r_out_next_r;
+        r_in_r  = r_in_next_r;
+        r_due_r = -1;
+      end
+      if (i_itot_valid) begin
+        mrm_ref_ramp_steps(int'(i_itot), int'(i_n_switching), r_out_next_r, r_in_next_r);
+        r_due_r = c + STEP_HOLD_LAG;
+      end
+      begin
+        int step_now[NPH];
+        ramp_steps_now(step_now);
+        for (int p = 0; p < NPH; p++) begin
+          for (int k = HIST - 1; k > 0; k--) step_hist[p][k] = step_hist[p][k-1];
+          step_hist[p][0] = step_form_r[p][STEP_FORM_LAG-1];
+          for (int k = STEP_FORM_LAG - 1; k > 0; k--) step_form_r[p][k] = step_form_r[p][k-1];
+          step_form_r[p][0] = step_now[p];
+        end
+      end
       for (int p = 0; p < NPH; p++) begin
         trim_hist[p][0] = int'(i_trim[p]);
         corr_hist[p][0] = bias_corr_now(p);
@@ -616,30 +686,34 @@ module mrm_dpwm_checker
           carry_out   = carry_r[p];
           row         = 0;
 
-          // Candidates over the dp, skip mode and period of the last HIST cycles
+          // Candidates over the dp, ramp step and period of the last HIST cycles.
+          // The rows are the same with diode emulation on or off, and a step is
+          // tried with the dp of up to STEP_ALIGN cycles either side.
           periods[0] = period_now;
           for (int k = 0; k <= WRAP_LAG; k++)
           periods[k+1] = i_wrap ? set_period[k] : wrap_check_r ? snap_period[k] : period_now;
+          tried_dp.delete();
+          tried_step.delete();
           for (int k = 0; k < HIST && !found; k++) begin
-            dup = 0;
-            for (int m = 0; m < k; m++) if (dp_hist[p][m] == dp_hist[p][k]) dup = 1;
-            if (dup) continue;
-            for (int s = 0; s < 2 && !found; s++) begin
-              bit seen;
-              seen = 0;
-              for (int m = 0; m < HIST; m++) if (int'(skip_hist[m]) == s) seen = 1;
-              if (!seen) continue;
+            for (int a = k - STEP_ALIGN; a <= k + STEP_ALIGN && !found; a++) begin
+              if (a < 0 || a >= HIST) continue;
+              dup = 0;
+              foreach (tried_dp[m])
+              if (tried_dp[m] == dp_hist[p][k] && tried_step[m] == step_hist[p][a]) dup = 1;
+              if (dup) continue;
+              tried_dp.push_back(dp_hist[p][k]);
+              tried_step.push_back(step_hist[p][a]);
               for (int q = 0; q < WRAP_LAG + 2 && !found; q++) begin
                 if (q > 0 && periods[q] == periods[0]) continue;
                 for (int v = 0; v < 8 && !found; v++) begin
                   on = mrm_ref_pulse(
                     dp_hist[p][k],
                     periods[q],
+                    step_hist[p][a],
                     chan_acc_r[p],
                     carry_r[p],
                     int'(i_cfg.min_on),
                     int'(i_cfg.min_off),
-                    s,
                     int'(hold_opt[v%2]),
                     int'(open_opt[(v/2)%2]),
                     int'(rule_opt[v/4]),
@@ -656,7 +730,7 @@ module mrm_dpwm_checker
             end
           end
           check(found, $sformatf(
-                "phase %0d period start: on %0d acc %0d skip %0b output skip %0b, model on %0d acc %0d skip %0d row %0d (dp %0d acc in %0d carry %0d P %0d hold %0b%0b open %0b%0b rule %0b%0b, DCM 0x%0h, set 0x%0h/0x%0h, RAMP_IN %0b%0b, loop %0d/%0d, ss_skip %0b%0b)",
+                "phase %0d period start: on %0d acc %0d skip %0b output skip %0b, model on %0d acc %0d skip %0d row %0d (dp %0d step %0d acc in %0d carry %0d P %0d hold %0b%0b open %0b%0b rule %0b%0b, DCM 0x%0h, set 0x%0h/0x%0h, RAMP_IN %0b%0b, loop %0d/%0d, ss_skip %0b%0b)",
                 p,
                 on_now[p],
                 acc_now[p],
@@ -667,6 +741,7 @@ module mrm_dpwm_checker
                 skipped,
                 row,
                 dp_hist[p][0],
+                step_hist[p][0],
                 chan_acc_r[p],
                 carry_r[p],
                 period_now,
@@ -748,9 +823,10 @@ module mrm_dpwm_checker
         member_prev_r[p]  = member_now[p];
         launch_prev_r[p]  = i_fast || i_force_low[p] || !i_drive_ok[p];
       end
-      ss_skip_prev_r   = i_ss_skip;
-      skip_mode_prev_r = skip_mode_now();
-      loop_prev_r      = i_loop_state;
+      ss_skip_prev_r    = i_ss_skip;
+      skip_mode_prev2_r = skip_mode_prev_r;
+      skip_mode_prev_r  = skip_mode_now();
+      loop_prev_r       = i_loop_state;
     end
   end
 

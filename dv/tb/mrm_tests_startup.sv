@@ -89,7 +89,7 @@ module mrm_tests_startup
   function automatic bit own_test(input string name);
     case (name)
       "startup", "overload_recovery", "overload_step", "spread_nobal", "edge_settings",
-          "rl3_prebias", "ss_noload", "fp_exit":
+          "rl3_prebias", "ss_noload", "fp_exit", "ramp_nobal":
       return 1;
       default: return 0;
     endcase
@@ -1261,6 +1261,171 @@ module mrm_tests_startup
   endtask
 
   // ---------------------------------------------------------------------------
+  // ramp_nobal: phase current ramps out and in with the balance loop off
+  // ---------------------------------------------------------------------------
+  // The limit is the Block Specification's, section 8.6: over each period of a
+  // ramp the mean current of the phase lies within RAMP_TOLERANCE x I0 of the
+  // mean of the linear ramp over that period. Periods are counted in whole
+  // periods P from the phase's first period start in the ramp.
+  localparam real RAMP_TOLERANCE = 0.25;
+  localparam int  RAMP_OUT_PERIODS = 8;
+  localparam int  RAMP_IN_PERIODS = 7;
+  localparam int  RAMP_PHASE = 7;
+  localparam int  RAMP_WINDOWS = 10;
+
+  bit     ramp_on = 0;
+  longint ramp_origin;
+  real    ramp_sum   [RAMP_WINDOWS + 1];
+  real    ramp_total [RAMP_WINDOWS + 1];
+  longint ramp_count [RAMP_WINDOWS + 1];
+  real    ramp_last_sum;
+  real    ramp_last_total;
+  longint ramp_last_count;
+  real    ramp_prev_mean;
+
+  // Per-period sums of the ramping phase and of all phases, from the origin on,
+  // and over the phase's own period before it
+  always @(posedge i_clk) begin : ramp_sampler
+    real il;
+    real total;
+    int  window;
+    if (ramp_on) begin
+      il = mrm_plant_get(tb.u_lib.il_name[RAMP_PHASE]);
+      total = 0.0;
+      for (int p = 0; p < NPH; p++) total += mrm_plant_get(tb.u_lib.il_name[p]);
+      if (ramp_origin < 0) begin
+        ramp_last_sum += il;
+        ramp_last_total += total;
+        ramp_last_count++;
+      end else begin
+        window = int'((now() - ramp_origin) / longint'(tb.u_lib.period));
+        if (window <= RAMP_WINDOWS) begin
+          ramp_sum[window] += il;
+          ramp_total[window] += total;
+          ramp_count[window]++;
+        end
+      end
+    end
+  end
+
+  task automatic ramp_clear();
+    ramp_origin     = -1;
+    ramp_last_sum   = 0.0;
+    ramp_last_total = 0.0;
+    ramp_last_count = 0;
+    ramp_prev_mean  = 0.0;
+    for (int k = 0; k <= RAMP_WINDOWS; k++) begin
+      ramp_sum[k]   = 0.0;
+      ramp_total[k] = 0.0;
+      ramp_count[k] = 0;
+    end
+  endtask
+
+  // Wait for the first period start of the phase in a state, and take it as
+  // the origin of the windows
+  task automatic ramp_wait_start(input int state, input real timeout_us, output bit ok);
+    longint deadline;
+    deadline = now() + longint'(timeout_us * CYCLES_PER_US);
+    ok = 0;
+    while (!ok && now() < deadline) begin
+      @(posedge i_clk);
+      if (!tb.u_dut.period_start[RAMP_PHASE]) continue;
+      if (int'(tb.u_dut.phase_state[RAMP_PHASE]) == state) begin
+        ramp_prev_mean = (ramp_last_count > 0) ? ramp_last_sum / real'(ramp_last_count) : 0.0;
+        ramp_origin = now();
+        ok = 1;
+      end else begin
+        ramp_last_sum   = 0.0;
+        ramp_last_total = 0.0;
+        ramp_last_count = 0;
+      end
+    end
+  endtask
+
+  function automatic real window_mean(input int k);
+    return (ramp_count[k] > 0) ? ramp_sum[k] / real'(ramp_count[k]) : 0.0;
+  endfunction
+
+  // Mean per-phase current of all switching phases over a window
+  function automatic real window_share(input int k, input int phases);
+    return (ramp_count[k] > 0) ? ramp_total[k] / real'(ramp_count[k]) / real'(phases) : 0.0;
+  endfunction
+
+  task automatic ramp_check(input string what, input real i0, input int periods, input bit rising);
+    real linear;
+    real mean;
+    real worst;
+    string text;
+    worst = 0.0;
+    text  = "";
+    for (int k = 0; k < periods; k++) begin
+      linear = rising ? i0 * (real'(k) + 0.5) / real'(periods) :
+          i0 * (1.0 - (real'(k) + 0.5) / real'(periods));
+      mean = window_mean(k);
+      text = {text, $sformatf(" %.2f/%.2f", mean, linear)};
+      worst = max_real(worst, abs_real(mean - linear));
+      check(abs_real(mean - linear) <= RAMP_TOLERANCE * abs_real(i0), $sformatf(
+            "%s: period %0d mean %.2f A, linear ramp %.2f A, I0 %.2f A",
+            what,
+            k + 1,
+            mean,
+            linear,
+            i0
+            ));
+    end
+    $display("figure: %s: I0 %.2f A, per-period mean/linear (A)%s, worst %.2f A (%.1f %% of I0)",
+             what, i0, text, worst, worst / abs_real(i0) * 100.0);
+  endtask
+
+  task automatic ramp_nobal();
+    bit ok;
+    real load;
+    real i0;
+    data_t data;
+    string what;
+
+    tb.u_lib.set_defaults();
+    tb.u_lib.n_phase = 8;
+    tb.u_lib.period  = tb.u_loop.arg_int("PERIOD", 360);
+    tb.u_lib.vin     = tb.u_loop.arg_real("VIN", 12.0);
+    load             = tb.u_loop.arg_real("LOAD", 120.0);
+    what = $sformatf("ramp_nobal P %0d, Vin %.1f V, %.0f A", tb.u_lib.period, tb.u_lib.vin, load);
+    tb.u_lib.configure();
+    rail_start(ok);
+    if (!ok) return;
+    tb.u_lib.rd(A_BAL_GAIN, data);
+    check(data == 0, $sformatf("%s: BAL_GAIN 0x%08h, expected the balance loop off", what, data));
+    tb.u_lib.set_load(load, 5.0, 1);
+    tb.u_lib.wait_us(300.0);
+
+    // Shed the highest rank
+    ramp_clear();
+    ramp_on = 1;
+    tb.u_lib.wr(A_PHASE_CFG, data_t'((tb.u_lib.populated << 8) | (tb.u_lib.n_min << 4) | 7));
+    ramp_wait_start(PH_RAMP_OUT, 50.0, ok);
+    check(ok, $sformatf("%s: phase %0d not in RAMP_OUT within 50 us of the shed", what, RAMP_PHASE));
+    i0 = ramp_prev_mean;
+    if (ok) tb.u_lib.wait_cycles(longint'(tb.u_lib.period) * (RAMP_WINDOWS + 1));
+    ramp_on = 0;
+    if (ok) ramp_check($sformatf("%s, ramp out", what), i0, RAMP_OUT_PERIODS, 0);
+    tb.u_lib.wait_us(300.0);
+
+    // Add it back
+    ramp_clear();
+    ramp_on = 1;
+    tb.u_lib.wr(A_PHASE_CFG, data_t'((tb.u_lib.populated << 8) | (tb.u_lib.n_min << 4) | 8));
+    ramp_wait_start(PH_RAMP_IN, 100.0, ok);
+    check(ok, $sformatf("%s: phase %0d not in RAMP_IN within 100 us of the add", what, RAMP_PHASE));
+    if (ok) tb.u_lib.wait_cycles(longint'(tb.u_lib.period) * (RAMP_WINDOWS + 1));
+    ramp_on = 0;
+    i0 = window_share(RAMP_IN_PERIODS, 8);
+    if (ok) ramp_check($sformatf("%s, ramp in", what), i0, RAMP_IN_PERIODS, 1);
+    tb.u_lib.check_no_fault(what);
+    check_model(what);
+    tb.u_loop.report_checker();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   task automatic run(input string name);
@@ -1273,6 +1438,7 @@ module mrm_tests_startup
       "rl3_prebias":       rl3_prebias();
       "ss_noload":         ss_noload();
       "fp_exit":           fp_exit();
+      "ramp_nobal":        ramp_nobal();
       default:             check(0, $sformatf("unknown start-up test %s", name));
     endcase
   endtask

@@ -391,8 +391,8 @@ module mrm_top_checker
         ff_stale_r <= ff_stale;
       end
       if (itot_valid) begin
-        mrm_ref_comp_itot(c, int'(itot), int'(cfg.rll), int'(cfg.ll_en));
-        droop_exp_r <= mrm_ref_droop(int'(itot), int'(cfg.rll), int'(cfg.ll_en));
+        mrm_ref_comp_itot(c, int'(itot), int'(cfg.rll), int'(cfg.ll_en), int'(cfg.ll_k));
+        droop_exp_r <= int'(mrm_ref_comp_get("droop_held"));
         droop_due_r <= c + LAT_DROOP + SAMPLE_SPACING + 16 + LAT_DUTY_MAX;
       end
       if (bank_change || (bank != bank_r && !closed_state(loop_state))) begin
@@ -705,7 +705,9 @@ module mrm_top_checker
       .i_truncate    (truncate),
       .i_oc_hold     (oc_hold),
       .i_drive_ok    (drive_ok),
-      .i_force_low   (force_low)
+      .i_force_low   (force_low),
+      .i_itot_valid  (itot_valid),
+      .i_itot        (itot)
   );
 
   // ---------------------------------------------------------------------------
