@@ -120,7 +120,10 @@ Feature                         Tests                               Cover points
 Update cadence, drops           ``comp``, ``top_regs_1``            ``c_sample_drop``
 Loop error and droop            ``comp``, ``top_static_acc_4`` to   ``c_droop``
                                 ``top_static_acc_8``,
-                                ``top_ll_high_load_1``
+                                ``top_ll_high_load_1``,
+                                ``top_fp_exit_*``
+Droop filter                    ``model_ref``, ``comp``,            ``c_droop``
+                                ``top_fp_release_*_ll1_k*``
 Control law, anti-windup        ``comp``, ``top_coef_commit_1``     ``c_integ_freeze``,
                                                                     ``c_p_saturated``,
                                                                     ``c_integ_saturated``
@@ -134,9 +137,10 @@ Fast path                       ``comp``, ``top_nohint_step``,      ``c_fast_ent
                                 ``top_shed_fast``,
                                 ``top_fp_release_*``
 Precision against the twin      ``comp``
-Coefficient banks               ``comp``, ``top_bank_switch_1``,    ``c_bank_change_closed``,
-                                ``top_coef_commit_1``,              ``c_commit_active``,
-                                ``top_bank_steady_error``           ``cg_bank.cp_bank``
+Coefficient banks and the      ``comp``, ``model_ref``,            ``c_bank_change_closed``,
+shift of P's DC part            ``top_bank_switch_1``,              ``c_commit_active``,
+                                ``top_coef_commit_1``,              ``cg_bank.cp_bank``
+                                ``top_bank_steady_error``
 ==============================  ==================================  ================================
 
 2.4 Divider
@@ -192,6 +196,8 @@ Adding and shedding             ``phase_ctrl``,                     ``c_add_seve
 Current balance                 ``phase_balance``,                  ``c_trim_limit``
                                 ``top_sharing_120``,
                                 ``top_sharing_240``
+Ramp steps, balance loop off    ``top_ramp_nobal_*``, ``dpwm``,     ``c_ramp_out``,
+                                ``model_ref``                       ``c_ramp_in_done``
 Balance settings at the edges   ``top_edge_f_1mhz``,
 of their ranges                 ``top_edge_f_400khz``,
                                 ``top_edge_g_1mhz``,
@@ -215,14 +221,18 @@ Period start                    ``dpwm``, ``top_respace_1``,
                                 ``top_loop_fixed_2``
 On-count and dither             ``dpwm``, ``top_static_acc_1`` to
                                 ``top_static_acc_8``
+Ramp step in the on-count       ``dpwm``, ``model_ref``,
+                                ``top_ramp_nobal_*``
 Skip mode                       ``dpwm``, ``top_light_skip_1``,     ``c_skip_tri``
                                 ``top_light_skip_2``,
                                 ``top_skip_soft_start``
-Short-pulse carry and output    ``dpwm``, ``model_ref``,            ``c_output_skip``
-rule                            ``top_skip_two_400khz``,
-                                ``top_skip_add_130a``,
+Short-pulse carry in skip mode  ``dpwm``, ``model_ref``,            ``c_output_skip``
+and forced conduction, output   ``top_skip_two_400khz``,
+rule                            ``top_skip_add_130a``,
                                 ``top_lr4_8ph_1mhz_prebias``,
-                                ``top_startup_*``
+                                ``top_startup_*``,
+                                ``top_fp_release_*``,
+                                ``top_edge_c_*``, ``top_rl3_*``
 Truncation                      ``dpwm``, ``top_oc_truncate_1``,    ``c_truncated``, ``c_oc_skip``
                                 ``top_overload_1mhz``
 Fast-path override              ``dpwm``, ``top_fast_path_oc``,     ``c_fast_override``
@@ -461,6 +471,29 @@ LR4    Carry fires exactly MIN_ON, output rule     ``top_lr4_8ph_1mhz_prebias``,
        clears it                                   ``model_ref`` (duty sweep), ``dpwm``
 =====  ==========================================  ==========================================
 
+The findings of the release, droop-filter and output-rule revisions (Design
+Review, section 5) are covered by the tests below.
+
+=====  ==========================================  ==========================================
+No.    Fix                                         Tests
+=====  ==========================================  ==========================================
+RL1    e is the setpoint minus the output, the     ``top_static_acc_4`` to
+       setpoint being Vref less the droop          ``top_static_acc_6`` (240 A) and
+                                                   ``top_static_acc_8`` (200 A) with the load
+                                                   line on, ``top_fp_exit_1mhz_ll1``,
+                                                   ``top_fp_exit_400khz_ll1``
+RL2    A bank change shifts only the DC part of    ``comp``, ``model_ref`` (changes 0 to 10
+       P, histories kept                           updates after an error step, bit for bit),
+                                                   ``top_bank_switch_*``,
+                                                   ``top_bank_steady_error``
+RL3    The closed ramp ends on the output-rule     ``top_rl3_prebias_400khz``,
+       flag                                        ``top_rl3_prebias_1mhz``, ``top_ss_noload``,
+                                                   ``model_ref``
+RL4    Smallest droop-filter time constant with    ``top_fp_release_400khz_ll1_k6_*``,
+       the fast path and the load line on          ``top_fp_release_1mhz_ll1_k7_*``,
+                                                   ``top_fp_release_526khz_ll1_k6``
+=====  ==========================================  ==========================================
+
 7 Requirement Targets
 =====================
 
@@ -524,6 +557,32 @@ ripple is about 17.6 A peak to peak, so the valley lies near -3.8 A. Once
 emulation is released with skipping off, the test therefore bounds the
 output instead of the current.
 
+Every start programs SS_STEP by the rule of section 5.5 of the Block
+Specification. The open ramp raises the output by VREF x SS_STEP / 65536 at
+every error sample, so at a 10 MHz ADC the charge current of the 4 mF output
+capacitance is 0.458 A per unit of SS_STEP (29.3 A at the reset value 64).
+That current and the load, with half the ripple of each phase at Vref, must
+stay below the 60 A limit of the N phases that start:
+
+``SS_STEP x 0.458 A + N x (I_ph + dI / 2) < N x 60 A``
+
+The test takes the largest SS_STEP that meets the rule and at most the reset
+value, on which the closed-ramp band and the FP_ENTRY range of section 5.9
+are based. The values that the rule gives are listed below.
+
+======  =======  ==========  ==========================  =======
+Phases  P        Per phase   Half ripple (10.8, 13.2 V)  SS_STEP
+======  =======  ==========  ==========================  =======
+1       900      30 A        8.72 A, 8.84 A              46
+1       360      30 A        3.49 A, 3.54 A              57
+Any     Any      5 A         3.49 A to 8.84 A            64
+2, 8    Any      30 A        3.49 A to 8.84 A            64
+======  =======  ==========  ==========================  =======
+
+Each start loads bank 0, the bank of its phase count, with the coefficients
+that the design routine of the C model gives for that phase count, period
+and Vin. The Block Specification names no other set for a start.
+
 ``top_lr4_8ph_1mhz_prebias`` runs the start of LR4 alone (8 phases, 1 MHz,
 13.2 V, 5 A per phase, skip mode, pre-biased at 0.7 V).
 
@@ -542,15 +601,18 @@ Test                            Stimulus                                        
                                 spread, three switching in skip mode from 5 A,    mean of four after the add
                                 load raised at 1 A/us to 130 A, fourth phase      and 200 us of balancing
                                 added there
-``top_fp_release_*``            Eight phases at 13.2 V, 400 kHz or 1 MHz, load    No fast-path entry in 300 us
-                                line on or off, both triggers on (FP_ENTRY 2560,  after either release, and none
-                                FP_EXIT 640, FP_SLOPE 192, FP_MAX_ON 2,           while the load ramps at 5 A/us
-                                FP_HOLDOFF 32, the smallest SETTLE_COUNT of the   and waits 200 us, after which
-                                frequency), four seeds. Releases 240 to 120 A     the slope trigger must be
-                                and 240 to 40 A at 1 A/ns, each from a settled    armed. The step enters on the
-                                240 A, then a 40 to 200 A step at 1 A/ns. OV_TH   slope trigger within two
-                                is raised over the 240 to 40 A release only       samples, and ``o_fast`` rises
-                                (section 7.2.1)                                   within 6 cycles of the sample
+``top_fp_release_*``            Eight phases at 13.2 V, 400 kHz, 526 kHz or       No fast-path entry and no OV
+                                1 MHz, load line on or off, both triggers on      in 300 us after either
+                                (FP_ENTRY 2560, FP_EXIT 640, FP_SLOPE 192,        release, and no entry while
+                                FP_MAX_ON 2, FP_HOLDOFF 32, the smallest          the load ramps at 5 A/us and
+                                SETTLE_COUNT of the frequency), OV_TH at its      waits 200 us, after which the
+                                reset value (section 7.2.1). Releases 240 to      slope trigger must be armed.
+                                120 A and 240 to 40 A at 1 A/ns, each from a      The step enters on the slope
+                                settled 240 A, then a 40 to 200 A step at 1 A/ns  trigger within two samples,
+                                                                                  and ``o_fast`` rises within 6
+                                                                                  cycles of the strobe of that
+                                                                                  sample. The overshoot of every
+                                                                                  release is printed
 ``top_fp_step_*``               As ``top_fp_release_*`` with the load line off,   As ``top_fp_release_*``
                                 one seed, the load brought to 40 A at 5 A/us
                                 instead of the fast release, so that the step is
@@ -561,11 +623,53 @@ Test                            Stimulus                                        
                                 steady at 120 A, a step to 240 A, steady, a       and no fast-path entry. Vout
                                 release to 120 A, steady, both edges at 1 A/ns    within 3 mV for 50 us by
                                                                                   300 us after each edge, no
-                                                                                  fault
-``top_edge_e_*``                As ``top_edge_c_*`` with the level trigger off    As ``top_edge_c_*``
-                                (FP_ENTRY 0xFFFF, FP_EXIT 0), BAL_KI 0 and
+                                                                                  fault. No entry and no OV
+                                                                                  after the release, whose
+                                                                                  overshoot is printed
+``top_edge_e_*``                As ``top_edge_c_*`` with the level trigger off    As ``top_edge_c_*`` without
+                                (FP_ENTRY 0xFFFF, FP_EXIT 0), BAL_KI 0 and        the release checks
                                 BAL_LIM 64
+``top_fp_exit_*``               Eight phases at 13.2 V, 1 MHz or 400 kHz, load    One entry, at which Vout lies
+                                line on (0.2 mOhm), level trigger alone           below the setpoint of the
+                                (FP_ENTRY 2560, FP_EXIT 1280, FP_MAX_ON 4). A     droop. The pulse ends by
+                                40 to 200 A step at 1 A/ns                        FP_EXIT, with e below it,
+                                                                                  before FP_MAX_ON updates
+``top_rl3_prebias_*``           One phase at 13.2 V, 400 kHz or 1 MHz, skipping   Soft start done before
+                                off, a resistive load of 1 A at Vref, the         SS_TIMEOUT. No phase below
+                                output pre-biased at 0.8 V, both fast-path        -1 A in diode emulation while
+                                triggers on as in ``top_fp_release_*``, watched   Vout is over its target, and
+                                for 300 us after soft start is done               after emulation is released
+                                                                                  no phase current below the
+                                                                                  normal valley (load less half
+                                                                                  the ripple) by more than 1 A.
+                                                                                  No fast-path entry, no OV
+``top_ss_noload``               One and eight phases at 400 kHz and 12 V,         Soft start done before
+                                skipping off and on, from 0 V at no load, with    SS_TIMEOUT (1638.4 us), no
+                                the reset SKIP_MARGIN                             cause
+``top_ramp_nobal_*``            Eight phases at 120 A, balance loop off, 1 MHz    Over each period of a ramp,
+                                and 400 kHz at 12 V and 400 kHz at 13.2 V. The    the mean current of the phase
+                                configured count goes from 8 to 7, then back to   within 0.25 x I0 of the mean
+                                8 after 300 us, so that phase 7 ramps out and     of the linear ramp
+                                in                                                (Block Specification,
+                                                                                  section 8.6)
 ==============================  ================================================  ==============================
+
+At both frequencies the recommended LL_K is the smallest that meets the
+smallest droop-filter time constant of section 5.10 of the Block
+Specification (121.5 us at 0.2 mOhm): 6 at 400 kHz (160 us) and 7 at 1 MHz
+(128 us). The lines at the recommended LL_K (``top_fp_release_*_ll1_k6_*``,
+``top_fp_release_*_ll1_k7_*``) are therefore also the lines at the smallest
+setting, and ``top_fp_release_526khz_ll1_k6`` runs P = 684, where LL_K 6
+gives 121.6 us, the minimum itself. The lines with the load line on and
+LL_K 0 (``top_fp_release_*_ll1_1`` to ``_4``) run below that minimum and are
+kept as known issues.
+
+The ramps of ``top_ramp_nobal_*`` are measured in whole periods P from the
+phase's first period start in RAMP_OUT or RAMP_IN, with the per-period mean
+of its current from the plant. For the ramp out, I0 is the mean over its last
+period before that start and the linear ramp falls to zero over 8 periods.
+For the ramp in, I0 is the mean per-phase current of the eight phases over
+the eighth period and the linear ramp rises from zero over 7 periods.
 
 Every fast-path entry in a release or step window is printed with the four
 updates before it and two after it, giving e, the droop, the setpoint, Vout,
@@ -586,51 +690,42 @@ LOW at once, V_L is Vout, the total current falls at 60 A/us and a 200 A
 release at 1 A/ns leaves 313 uC, or 78 mV on C. The ESR adds about 1 mV at the
 peak.
 
-The controller cannot do that well. In CLOSED with skipping off every phase
-still fires a MIN_ON pulse (11 counts) in every period, which lowers the mean
-V_L to Vout - Vin x MIN_ON / P, 0.59 V at 400 kHz and 0.35 V at 1 MHz with
-Vin = 13.2 V. The first sample after the edge also reaches the on-counts only
-after up to 0.2 us (sample interval, duty latency and on-count lead), and a
-period that starts in that time keeps the on-count of the full load. The
-plant gives the peaks below, above Vref, for a run at a fixed on-count that
-sits at 240 A and then drops to MIN_ON at once (floor) or after 0.2 us.
+With the short-pulse carry in forced conduction (Block Specification, section
+9.9) an on-count below MIN_ON is carried and the period stays LOW, so the
+duty can reach zero and every phase is held LOW once the loop has cut its
+on-counts. The first sample after the edge reaches the on-counts only after
+up to 0.2 us (sample interval, duty latency and on-count lead), and a period
+that starts in that time keeps the on-count of the full load. ``model_ref``
+runs the plant at a fixed, dithered on-count that holds 240 A at Vin =
+13.2 V and then drops every on-count of a later period start to zero, at once
+or 0.2 us after the edge. For comparison it also drops them to MIN_ON
+(11 counts), the floor of release 1.1. It gives the peaks below, above Vref.
 
-=========  ==========  =========  =========  ===========  ================
-Frequency  Load line   Release    All LOW    MIN_ON       MIN_ON after
-                                             floor        0.2 us
-=========  ==========  =========  =========  ===========  ================
-400 kHz    off         to 120 A   26 mV      34 mV        43 mV
-400 kHz    off         to 40 A    71 mV      90 mV        103 mV
-400 kHz    on          to 40 A    29 mV      50 mV        63 mV
-1 MHz      off         to 120 A   27 mV      56 mV        62 mV
-1 MHz      off         to 40 A    72 mV      138 mV       147 mV
-1 MHz      on          to 40 A    30 mV      107 mV       115 mV
-=========  ==========  =========  =========  ===========  ================
+=========  ==========  =========  =======  =============  =======  =============
+Frequency  Load line   Release    All LOW  All LOW after  MIN_ON   MIN_ON after
+                                  (mV)     0.2 us (mV)    (mV)     0.2 us (mV)
+=========  ==========  =========  =======  =============  =======  =============
+400 kHz    off         to 120 A   26.2     35.2           33.9     42.6
+400 kHz    off         to 40 A    70.6     84.5           89.3     102.5
+400 kHz    on          to 120 A   -19.6    -10.8          -11.2    -2.7
+400 kHz    on          to 40 A    26.9     40.6           47.7     60.5
+1 MHz      off         to 120 A   27.8     35.0           56.6     63.0
+1 MHz      off         to 40 A    73.1     84.3           139.4    148.1
+1 MHz      on          to 120 A   -19.3    -12.1          14.1     20.4
+1 MHz      on          to 40 A    28.2     39.4           103.7    112.0
+=========  ==========  =========  =======  =============  =======  =============
 
-The plant figures lie below the 78 mV of the linear estimate because V_L rises
-with Vout and with the DCR drop. With the load line on, the output starts
-48 mV below Vref at 240 A. Every 240 to 120 A release stays at least 38 mV
-below the reset OV threshold (OV_TH 200, 100 mV, OV_COUNT 4). At 1 MHz the
-240 to 40 A release passes that threshold even at the MIN_ON floor. At 400 kHz
-with the load line off it stays below only when no period starts between the
-edge and the first on-count that the loop can cut. The 400 kHz lines reach
-0.851 to 0.857 V there, within 4 mV of the plant figure, so an OV trip at the
-reset threshold is a defect of the test and not of the controller.
-
-The test therefore writes OV_TH 20 mV above the last column for the 240 to
-40 A release and writes the reset value back before the step, so that the
-240 to 120 A release and the step are still held to 100 mV. The 20 mV cover
-the position of the edge against the carriers and the seed. The values are
-listed below.
-
-=========  ==========  ==============
-Frequency  Load line   OV_TH
-=========  ==========  ==============
-400 kHz    off         250 (125 mV)
-400 kHz    on          200 (reset)
-1 MHz      off         340 (170 mV)
-1 MHz      on          270 (135 mV)
-=========  ==========  ==============
+With every phase LOW at once the plant lies below the 78 mV of the linear
+estimate, because V_L rises with Vout and with the DCR drop, and the 0.2 us
+at the full-load on-count add 7 to 14 mV. With the load line on, the output starts 48 mV below
+Vref at 240 A. The MIN_ON columns agree within 3.5 mV with the figures from
+which release 1.1 raised OV_TH to between 125 mV and 170 mV over the 240 to
+40 A release. With the carry the largest peak, 84.5 mV, lies 15.5 mV below
+the reset OV threshold (OV_TH 200, 100 mV, OV_COUNT 4), so every release line
+now runs at the reset threshold, and ``model_ref`` fails if a peak of the
+second column reaches it. A line that trips OV at the reset threshold is
+therefore a failure of the controller, which then sits more than 15 mV above
+what the plant allows.
 
 7.3 Overcurrent strobe count
 ----------------------------
