@@ -137,8 +137,8 @@ Fast path                       ``comp``, ``top_nohint_step``,      ``c_fast_ent
                                 ``top_shed_fast``,
                                 ``top_fp_release_*``
 Precision against the twin      ``comp``
-Coefficient banks and the      ``comp``, ``model_ref``,            ``c_bank_change_closed``,
-shift of P's DC part            ``top_bank_switch_1``,              ``c_commit_active``,
+Coefficient banks, shift of     ``comp``, ``model_ref``,            ``c_bank_change_closed``,
+the DC part of P                ``top_bank_switch_1``,              ``c_commit_active``,
                                 ``top_coef_commit_1``,              ``cg_bank.cp_bank``
                                 ``top_bank_steady_error``
 ==============================  ==================================  ================================
