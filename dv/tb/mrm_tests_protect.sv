@@ -2241,7 +2241,7 @@ module mrm_tests_protect
     longint p;
     longint integ;
     longint u;
-    int     reinit;
+    int     bank;
   } update_rec_t;
 
   update_rec_t updates            [$];
@@ -2256,7 +2256,7 @@ module mrm_tests_protect
       rec.p          = mrm_ref_comp_get("p");
       rec.integ      = mrm_ref_comp_get("i");
       rec.u          = mrm_ref_comp_get("u");
-      rec.reinit     = int'(mrm_ref_comp_get("reinit"));
+      rec.bank       = int'(mrm_ref_comp_get("bank"));
       updates.push_back(rec);
     end
   end
@@ -2279,7 +2279,8 @@ module mrm_tests_protect
     return (draw > duty_max) ? duty_max : int'(draw);
   endfunction
 
-  // After the re-initialization a steady e gives u[n+1] = u[n] + ki e[n+1] + b0 (e[n+1] - e[n])
+  // The update at whose end the bank changes shifts the DC part of P. After it
+  // a steady e gives u[n+1] = u[n] + ki e[n+1] + b0 (e[n+1] - e[n])
   // with the new coefficients, which is the loop's own motion across the change.
   task automatic bank_steady_error();
     bit ok;
@@ -2318,9 +2319,9 @@ module mrm_tests_protect
     record_updates = 0;
 
     n = -1;
-    foreach (updates[k]) if (updates[k].reinit != 0 && n < 0) n = k;
+    foreach (updates[k]) if (updates[k].bank != updates[0].bank && n < 0) n = k;
     check(n >= STEADY_WINDOW && n + 1 < updates.size(), $sformatf(
-          "re-initializing update at %0d of %0d recorded", n, updates.size()));
+          "bank change at update %0d of %0d recorded", n, updates.size()));
     if (n < STEADY_WINDOW || n + 1 >= updates.size()) return;
 
     // Error over the updates before the change
@@ -2358,7 +2359,7 @@ module mrm_tests_protect
     naive_duty = duty_of(sat24(i_naive + p_naive), ff, duty_max);
     naive_residual = naive_duty - own_duty;
     $display(
-        "bank_steady_error: e %0d..%0d (mean %.1f, %.2f mV) before the change, duty %0d -> %0d -> %0d, own motion to %0d, step %0d LSB, %0d without re-initialization",
+        "bank_steady_error: e %0d..%0d (mean %.1f, %.2f mV) before the change, duty %0d -> %0d -> %0d, own motion to %0d, step %0d LSB, %0d without the shift",
         e_min, e_max, e_mean, e_mean / 128.0, updates[n-1].duty, updates[n].duty,
         updates[n+1].duty, own_duty, residual, naive_residual);
     check(e_mean > 128.0 || e_mean < -128.0, $sformatf(
