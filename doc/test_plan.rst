@@ -489,9 +489,9 @@ RL2    A bank change shifts only the DC part of    ``comp``, ``model_ref`` (chan
 RL3    The closed ramp ends on the output-rule     ``top_rl3_prebias_400khz``,
        flag                                        ``top_rl3_prebias_1mhz``, ``top_ss_noload``,
                                                    ``model_ref``
-RL4    Smallest droop-filter time constant with    ``top_fp_release_400khz_ll1_k6_*``,
-       the fast path and the load line on          ``top_fp_release_1mhz_ll1_k7_*``,
-                                                   ``top_fp_release_526khz_ll1_k6``
+RL4    Smallest droop-filter time constant with    ``top_fp_release_400khz_ll1_k7_*``,
+       the fast path and the load line on          ``top_fp_release_1mhz_ll1_k8_*``,
+                                                   ``top_fp_release_800khz_ll1_k7``
 =====  ==========================================  ==========================================
 
 7 Requirement Targets
@@ -601,7 +601,7 @@ Test                            Stimulus                                        
                                 spread, three switching in skip mode from 5 A,    mean of four after the add
                                 load raised at 1 A/us to 130 A, fourth phase      and 200 us of balancing
                                 added there
-``top_fp_release_*``            Eight phases at 13.2 V, 400 kHz, 526 kHz or       No fast-path entry and no OV
+``top_fp_release_*``            Eight phases at 13.2 V, 400 kHz, 800 kHz or       No fast-path entry and no OV
                                 1 MHz, load line on or off, both triggers on      in 300 us after either
                                 (FP_ENTRY 2560, FP_EXIT 640, FP_SLOPE 192,        release, and no entry while
                                 FP_MAX_ON 2, FP_HOLDOFF 32, the smallest          the load ramps at 5 A/us and
@@ -654,15 +654,18 @@ Test                            Stimulus                                        
                                                                                   section 8.6)
 ==============================  ================================================  ==============================
 
-At both frequencies the recommended LL_K is the smallest that meets the
-smallest droop-filter time constant of section 5.10 of the Block
-Specification (121.5 us at 0.2 mOhm): 6 at 400 kHz (160 us) and 7 at 1 MHz
-(128 us). The lines at the recommended LL_K (``top_fp_release_*_ll1_k6_*``,
-``top_fp_release_*_ll1_k7_*``) are therefore also the lines at the smallest
-setting, and ``top_fp_release_526khz_ll1_k6`` runs P = 684, where LL_K 6
-gives 121.6 us, the minimum itself. The lines with the load line on and
-LL_K 0 (``top_fp_release_*_ll1_1`` to ``_4``) run below that minimum and are
-kept as known issues.
+At 0.2 mOhm, section 5.10 of the Block Specification bounds the droop-filter
+time constant by RLL x S x T / 1 mV, where S is the sum of the sampled
+excursion of one fast-path pulse: 195 us at 400 kHz, 157.5 us at 800 kHz and
+150 us at 1 MHz. At both ends of the range the recommended LL_K is the
+smallest that meets it, 7 at 400 kHz (320 us) and 8 at 1 MHz (256 us), so the
+lines at the recommended LL_K (``top_fp_release_400khz_ll1_k7_*``,
+``top_fp_release_1mhz_ll1_k8_*``) are also the lines at the smallest setting.
+``top_fp_release_800khz_ll1_k7`` runs P = 450, where LL_K 7 gives 160 us
+against a bound of 157.5 us, the closest that a power of two comes to the
+stated minimum in the range. The lines with the load line on and LL_K 0
+(``top_fp_release_*_ll1_1`` to ``_4``) run below that minimum and are kept
+as known issues.
 
 The ramps of ``top_ramp_nobal_*`` are measured in whole periods P from the
 phase's first period start in RAMP_OUT or RAMP_IN, with the per-period mean
