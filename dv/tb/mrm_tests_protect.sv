@@ -2241,7 +2241,9 @@ module mrm_tests_protect
     longint p;
     longint integ;
     longint u;
+    longint i36;
     int     bank;
+    int     shift;
   } update_rec_t;
 
   update_rec_t updates            [$];
@@ -2256,7 +2258,9 @@ module mrm_tests_protect
       rec.p          = mrm_ref_comp_get("p");
       rec.integ      = mrm_ref_comp_get("i");
       rec.u          = mrm_ref_comp_get("u");
+      rec.i36        = mrm_ref_comp_get("i36");
       rec.bank       = int'(mrm_ref_comp_get("bank"));
+      rec.shift      = int'(mrm_ref_comp_get("shift"));
       updates.push_back(rec);
     end
   end
@@ -2279,12 +2283,27 @@ module mrm_tests_protect
     return (draw > duty_max) ? duty_max : int'(draw);
   endfunction
 
-  // The update at whose end the bank changes shifts the DC part of P. After it
-  // a steady e gives u[n+1] = u[n] + ki e[n+1] + b0 (e[n+1] - e[n])
-  // with the new coefficients, which is the loop's own motion across the change.
+  function automatic longint sat_bits(input longint x, input int bits);
+    longint hi;
+    hi = (64'sd1 <<< (bits - 1)) - 1;
+    return (x > hi) ? hi : (x < -hi - 1) ? -hi - 1 : x;
+  endfunction
+
+  // The update n at whose end the bank changes shifts the DC part of P into
+  // the new bank (Block Specification, section 5.8): both P taps move by
+  // d = term(g_new - g_old, e[n], 4) and I by -(d << 4), unless a freeze rule
+  // withholds the shift. The transient part of P stays and decays with the new
+  // poles, so the loop's own motion at n + 1 is the new law run from the
+  // shifted state, with no integrator freeze at n + 1.
   task automatic bank_steady_error();
     bit ok;
     int ki, b0, b1, b2, a1, a2, g;
+    int ki_old, b0_old, b1_old, b2_old, a1_old, a2_old, g_old;
+    longint d;
+    longint p0;
+    longint p1;
+    longint i_shift;
+    longint p_next;
     int n;
     int duty_max;
     int own_duty;
@@ -2307,6 +2326,7 @@ module mrm_tests_protect
     bring_up(40.0, ok);
     if (!ok) return;
     mrm_ref_design(4, 360, 12.0, ki, b0, b1, b2, a1, a2, g);
+    mrm_ref_design(8, 360, 12.0, ki_old, b0_old, b1_old, b2_old, a1_old, a2_old, g_old);
 
     // Ramp at 10 A/us, then bank 1 for eight phases 12 us into it
     tb.u_lib.set_load(240.0, RAMP_A_PER_US, 0);
@@ -2337,8 +2357,19 @@ module mrm_tests_protect
     // Expected duty from the update before the change and the new law's own motion
     ff = longint'(tb.u_dut.ff);
     duty_max = int'(tb.u_dut.cfg.duty_max);
-    own_u = sat24(
-        updates[n].u + term(ki, updates[n+1].e, 12) + term(b0, updates[n+1].e - updates[n].e, 12));
+    d = term(longint'(g - g_old), updates[n].e, 4);
+    if (updates[n].shift != 0) begin
+      p0      = updates[n].p + d;
+      p1      = updates[n-1].p + d;
+      i_shift = updates[n].i36 - (d <<< 4);
+    end else begin
+      p0      = updates[n].p;
+      p1      = updates[n-1].p;
+      i_shift = updates[n].i36;
+    end
+    p_next = sat_bits(term(b0, updates[n+1].e, 4) + term(b1, updates[n].e, 4) +
+                          term(b2, updates[n-1].e, 4) - term(a1, p0, 22) - term(a2, p1, 22), 32);
+    own_u = sat24(term(sat_bits(i_shift + longint'(ki) * updates[n+1].e, 36) + (p_next <<< 4), 1, 12));
     own_duty = duty_of(own_u, ff, duty_max);
     residual = updates[n+1].duty - own_duty;
 
@@ -2359,9 +2390,9 @@ module mrm_tests_protect
     naive_duty = duty_of(sat24(i_naive + p_naive), ff, duty_max);
     naive_residual = naive_duty - own_duty;
     $display(
-        "bank_steady_error: e %0d..%0d (mean %.1f, %.2f mV) before the change, duty %0d -> %0d -> %0d, own motion to %0d, step %0d LSB, %0d without the shift",
+        "bank_steady_error: e %0d..%0d (mean %.1f, %.2f mV) before the change, duty %0d -> %0d -> %0d, own motion to %0d, step %0d LSB, %0d without the shift (shift %0d, d %0d)",
         e_min, e_max, e_mean, e_mean / 128.0, updates[n-1].duty, updates[n].duty,
-        updates[n+1].duty, own_duty, residual, naive_residual);
+        updates[n+1].duty, own_duty, residual, naive_residual, updates[n].shift, d);
     check(e_mean > 128.0 || e_mean < -128.0, $sformatf(
           "error %.1f before the change is too close to zero", e_mean));
     check(e_max - e_min <= 4 * 64, $sformatf(
