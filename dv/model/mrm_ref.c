@@ -54,6 +54,11 @@ static int64_t clamp64(int64_t x, int64_t lo, int64_t hi)
   return x > hi ? hi : x < lo ? lo : x;
 }
 
+static int64_t min_i64(int64_t a, int64_t b)
+{
+  return a < b ? a : b;
+}
+
 static int64_t shl(int64_t x, int s)
 {
   return x * ((int64_t)1 << s);
@@ -96,6 +101,20 @@ int64_t ref_droop(int64_t itot, int64_t rll, int ll_en)
   int64_t d;
   if (!ll_en) return 0;
   d = ref_rnd((rll & 0xFFFF) * (itot > 0 ? itot : 0), 9);
+  return d > 131071 ? 131071 : d;
+}
+
+// One total-current update of the droop filter. rll_reg is the RLL register,
+// LL_K in [19:16] and the load line in [15:0].
+int64_t ref_droop_filter(int64_t *xf, int64_t itot, int64_t rll_reg, int ll_en)
+{
+  int     k = (int)((rll_reg >> 16) & 0xF);
+  int64_t x = ll_en ? itot : 0;
+  int64_t ifl, d;
+
+  *xf = *xf + ref_asr(shl(x, 11) - *xf, k);
+  ifl = ref_rnd(*xf, 11);
+  d   = ref_rnd((rll_reg & 0xFFFF) * (ifl > 0 ? ifl : 0), 9);
   return d > 131071 ? 131071 : d;
 }
 
@@ -154,16 +173,20 @@ int64_t ref_slot_offset(int64_t j, int64_t period, int64_t n)
   return (2 * j * period + n) / (2 * n);
 }
 
-// A period start decided by the first row that applies. The dither
-// accumulator advances in every row.
-ref_pulse_t ref_pulse(int64_t dp, int64_t period, int64_t acc_in, int64_t carry_in,
-                      int64_t min_on, int64_t min_off, int skip_mode, int oc_hold,
+// A period start decided by the first row that applies. The rows are the same
+// with diode emulation on or off, and the dither accumulator advances in
+// every row. step is the ramp step A of the phase.
+ref_pulse_t ref_pulse(int64_t dp, int64_t period, int64_t step, int64_t acc_in,
+                      int64_t carry_in, int64_t min_on, int64_t min_off, int oc_hold,
                       int open_skip, int output_rule)
 {
   ref_pulse_t r;
-  int64_t     prod = clamp64(dp, 0, 65535) * period;
-  int64_t     sum  = (acc_in & 0xFFFF) + (prod & 0xFFFF);
-  int64_t     on   = (prod >> 16) + (sum >> 16);
+  int64_t     prod = clamp64(dp, 0, 65535) * period + step;
+  int64_t     sum, on;
+
+  if (prod < 0) prod = 0;
+  sum = (acc_in & 0xFFFF) + (prod & 0xFFFF);
+  on  = (prod >> 16) + (sum >> 16);
 
   r.acc     = sum & 0xFFFF;
   r.carry   = carry_in;
@@ -180,11 +203,6 @@ ref_pulse_t ref_pulse(int64_t dp, int64_t period, int64_t acc_in, int64_t carry_
     r.row     = REF_ROW_FULL;
     r.on      = on;
     r.skipped = 0;
-  } else if (!skip_mode) {
-    r.row     = REF_ROW_RAISED;
-    r.on      = min_on;
-    r.carry   = 0;
-    r.skipped = 0;
   } else if (carry_in + on >= min_on) {
     r.row     = REF_ROW_CARRIED;
     r.on      = min_on;
@@ -198,15 +216,43 @@ ref_pulse_t ref_pulse(int64_t dp, int64_t period, int64_t acc_in, int64_t carry_
   return r;
 }
 
-// The on-count of a period start with an empty carry and nothing forced
+// The on-count of a period start with an empty carry, no ramp and nothing forced
 int64_t ref_oncount(int64_t dp, int64_t period, int64_t acc_in, int64_t min_on,
                     int64_t min_off, int skip_mode, int64_t *acc_out, int *skipped)
 {
-  ref_pulse_t r = ref_pulse(dp, period, acc_in, 0, min_on, min_off, skip_mode, 0, 0, 0);
+  ref_pulse_t r = ref_pulse(dp, period, 0, acc_in, 0, min_on, min_off, 0, 0, 0);
 
+  (void)skip_mode;
   *acc_out = r.acc;
   *skipped = r.skipped;
   return r.on;
+}
+
+// =============================================================================
+// Ramp steps
+// =============================================================================
+
+static const int64_t ramp_rcp[9] = {0, 65536, 32768, 21845, 16384, 13107, 10923, 9362, 8192};
+
+#define RAMP_STEP_MAX (((int64_t)1 << 22) - 1)
+
+// Share per phase of a total-current update and the two steps, in on-counts
+// with 16 fraction bits
+ref_ramp_t ref_ramp_steps(int64_t itot, int n)
+{
+  ref_ramp_t r;
+
+  r.q     = (n <= 0 || n > 8) ? 0 : ((itot > 0 ? itot : 0) * ramp_rcp[n] + 32768) >> 16;
+  r.r_out = min_i64(384 * r.q, RAMP_STEP_MAX);
+  r.r_in  = min_i64((3511 * r.q + 4) >> 3, RAMP_STEP_MAX);
+  return r;
+}
+
+// Step of an ON phase, which takes the opposite of the ramping phases' steps
+int64_t ref_ramp_on(int n_out, int64_t r_out, int n_in, int64_t r_in, int m)
+{
+  if (m <= 0 || m > 8) return 0;
+  return ref_rnd(((int64_t)n_out * r_out - (int64_t)n_in * r_in) * ramp_rcp[m], 16);
 }
 
 // Output rule of a phase at its period start. dcm_mask holds the held flags of
@@ -316,21 +362,45 @@ static void reinit(ref_comp_t *c, int64_t e, int64_t u, int trunc)
   c->out_reinit = 1;
 }
 
-// Commits and a bank change, with the re-initialization when asked for
-static void apply_requests(ref_comp_t *c, int reinit_allowed, int64_t e, int64_t u, int trunc)
+// Shift of the DC part of P into the bank active after the boundary. The
+// histories are kept, and nothing moves when the shift is zero, leaves its
+// format or goes against a freeze rule of the integrator.
+static void bank_shift(ref_comp_t *c, int64_t e, int64_t g_old, int trunc)
 {
-  int wants_reinit = 0;
+  int64_t gd = c->bank[c->active].g - g_old;
+  int64_t d  = ref_term(gd, e, 4);
+  int64_t p0 = c->p1 + d;
+  int64_t p1 = c->p2 + d;
+  int64_t is = c->integ - shl(d, 4);
+
+  if (d == 0) return;
+  if (p0 != ref_sat(p0, 32) || p1 != ref_sat(p1, 32) || is != ref_sat(is, 36)) return;
+  if (c->fp_state == REF_FP_ACTIVE) return;
+  if (d < 0 && (c->high || trunc)) return;
+  if (d > 0 && c->low) return;
+  c->p1    = p0;
+  c->p2    = p1;
+  c->integ = is;
+  c->out_shift = 1;
+}
+
+// Commits and a bank change. In a closed update they shift the DC part of P
+// (shift_allowed), and the last closed-ramp update re-initializes on its own.
+static void apply_requests(ref_comp_t *c, int shift_allowed, int64_t e, int trunc)
+{
+  int     moved = 0;
+  int64_t g_old = c->bank[c->active].g;
 
   if (c->commit_pending) c->bank[c->commit_bank] = c->commit_coef;
   if (c->bank_pending) {
-    c->active    = c->bank_next;
-    wants_reinit = 1;
+    c->active = c->bank_next;
+    moved     = 1;
   }
-  if (c->commit_pending && c->commit_bank == c->active) wants_reinit = 1;
+  if (c->commit_pending && c->commit_bank == c->active) moved = 1;
   c->commit_pending = 0;
   c->bank_pending   = 0;
 
-  if (wants_reinit && reinit_allowed) reinit(c, e, u, trunc);
+  if (moved && shift_allowed) bank_shift(c, e, g_old, trunc);
 }
 
 // The slope trigger is armed by the settle count of the previous updates, and
@@ -467,7 +537,7 @@ static void closed_ramp_update(ref_comp_t *c, int64_t ed, int64_t um, int trunc)
   // The ramp ends with the output at most one raw code above its target
   u = c->out_u;
   if (c->tgt != 0 || trunc || e < -64 || e > ramp_band(c)) {
-    if (c->bank_pending || c->commit_pending) apply_requests(c, 1, e, u, trunc);
+    if (c->bank_pending || c->commit_pending) apply_requests(c, 1, e, trunc);
     return;
   }
 
@@ -482,7 +552,7 @@ static void closed_ramp_update(ref_comp_t *c, int64_t ed, int64_t um, int trunc)
 
   // Pending requests take their bank first, so that one re-initialization
   // uses the g of the bank that is active after the boundary.
-  if (c->bank_pending || c->commit_pending) apply_requests(c, 0, e, u, trunc);
+  if (c->bank_pending || c->commit_pending) apply_requests(c, 0, e, trunc);
   reinit(c, e, u, trunc);
 }
 
@@ -491,7 +561,7 @@ static void closed_update(ref_comp_t *c, int64_t e, int64_t err_raw, int trunc)
   fast_path(c, e, err_raw);
   law(c, e, trunc);
   c->ss_skip = c->cfg.skip_en && e <= -c->cfg.skip_margin;
-  if (c->bank_pending || c->commit_pending) apply_requests(c, 1, e, c->out_u, trunc);
+  if (c->bank_pending || c->commit_pending) apply_requests(c, 1, e, trunc);
 }
 
 int ref_comp_sample(ref_comp_t *c, int64_t cycle, int64_t err_raw, int64_t err_filt,
@@ -542,6 +612,7 @@ int ref_comp_sample(ref_comp_t *c, int64_t cycle, int64_t err_raw, int64_t err_f
   c->out_u_after  = 0;
   c->out_duty     = 0;
   c->out_reinit   = 0;
+  c->out_shift    = 0;
   c->out_handover = 0;
   c->out_release  = 0;
   c->out_aborted  = 0;
@@ -597,7 +668,7 @@ void ref_comp_rail(ref_comp_t *c, int64_t cycle, int rail_run)
     c->ss_skip   = 0;
     c->out_fast  = 0;
     loop_clear(c);
-    apply_requests(c, 0, 0, 0, 0);
+    apply_requests(c, 0, 0, 0);
   } else if (rail_run && c->state == REF_LOOP_OFF) {
     c->state = REF_LOOP_WAIT;
   }
@@ -638,7 +709,7 @@ void ref_comp_itot(ref_comp_t *c, int64_t cycle, int64_t itot, int64_t rll, int 
   }
   slot = (c->droop_head + c->droop_count) % REF_DROOP_QUEUE;
   c->droop_due[slot]  = cycle + 4;
-  c->droop_next[slot] = ref_droop(itot, rll, ll_en);
+  c->droop_next[slot] = ref_droop_filter(&c->droop_xf, itot, rll, ll_en);
   c->droop_count++;
 }
 
@@ -647,7 +718,7 @@ void ref_comp_bank(ref_comp_t *c, int64_t cycle, int bank)
 {
   c->bank_pending = 1;
   c->bank_next    = bank & 3;
-  if (!is_closed(shown_state(c, cycle))) apply_requests(c, 0, 0, 0, 0);
+  if (!is_closed(shown_state(c, cycle))) apply_requests(c, 0, 0, 0);
 }
 
 void ref_comp_commit(ref_comp_t *c, int64_t cycle, int bank, const ref_coef_t *coef)
@@ -656,7 +727,7 @@ void ref_comp_commit(ref_comp_t *c, int64_t cycle, int bank, const ref_coef_t *c
   c->commit_pending = 1;
   c->commit_bank    = bank & 3;
   c->commit_coef    = *coef;
-  if (!is_closed(shown_state(c, cycle))) apply_requests(c, 0, 0, 0, 0);
+  if (!is_closed(shown_state(c, cycle))) apply_requests(c, 0, 0, 0);
 }
 
 int64_t ref_comp_get(const ref_comp_t *c, const char *name, int *found)
@@ -684,6 +755,8 @@ int64_t ref_comp_get(const ref_comp_t *c, const char *name, int *found)
     {"drops", c->drops},
     {"updates", c->updates},
     {"reinit", c->out_reinit},
+    {"shift", c->out_shift},
+    {"droop_xf", c->droop_xf},
     {"handover", c->out_handover},
     {"release", c->out_release},
     {"aborted", c->out_aborted},
