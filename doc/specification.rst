@@ -87,6 +87,8 @@ Calibrated current         s16       1/64 A
 Average accumulator        s24       calibrated LSB with 8 fraction bits
 Raw average                u16       Q12.4 of the raw code
 Total current              s20       1/64 A
+Droop filter state xf      s31       1/64 A with 11 fraction bits
+Filtered total current     s20       1/64 A
 Error sample               s10       0.5 mV, Vout minus the reference
 Filtered error             s16       Q10.6 of the error sample
 Vin sample                 u12       5 mV
@@ -191,21 +193,61 @@ accepted in every loop state.
 An update takes the droop, FF, reciprocal RV, truncation flag, loop state and
 every configuration value it uses (VREF, SS_STEP, SS_TIMEOUT, SKIP_EN,
 SKIP_MARGIN, DUTY_MIN, DUTY_MAX and the fast-path settings) in the cycle in
-which its sample is accepted. An
-FF or RV strobed in cycle t is used by samples accepted in cycle t + 1 or
-later. The droop of a total-current update strobed in cycle t is used by
-samples accepted in cycle t + 4 or later, and an earlier sample uses the droop
-before it. The new duty leaves the compensator with ``o_duty_valid`` at most
-18 cycles after the sample is accepted, so that the time from the ADC strobe
-at the block port to the duty register of the DPWM is at most 20 cycles.
+which its sample is accepted. An FF or RV strobed in cycle t is used by
+samples accepted in cycle t + 1 or later. The droop of a total-current update
+strobed in cycle t is used by samples accepted in cycle t + 4 or later, and an
+earlier sample uses the droop before it. That droop takes RLL, LL_EN and LL_K
+from cycle t. The new duty leaves the compensator with ``o_duty_valid`` at
+most 18 cycles after the sample is accepted, so that the time from the ADC
+strobe at the block port to the duty register of the DPWM is at most 20
+cycles.
 Every term that uses only past samples is computed after the previous update.
 
 5.2 Loop error and droop
 ------------------------
 
-At every total-current update the droop is recomputed and then held.
+The droop is computed from the total current through a first-order low-pass
+filter, so that the setpoint does not follow the inductor-current swings of a
+fast-path pulse or a release ring. At every total-current update m the filter
+state xf and the droop are recomputed and then held until the next update.
+With k = LL_K,
 
-``droop = LL_EN ? min(rnd(RLL * max(itot, 0), 9), 2^17 - 1) : 0``
+``x[m] = LL_EN ? itot[m] : 0``
+
+``xf[m] = xf[m-1] + (((x[m] << 11) - xf[m-1]) >>> k)``
+
+``ifl[m] = rnd(xf[m], 11)``
+
+``droop[m] = min(rnd(RLL * max(ifl[m], 0), 9), 2^17 - 1)``
+
+The difference inside the shift is exact (s32). Each update moves xf towards
+x << 11 and never past it, so xf stays between its previous value and the
+input, needs no saturation, and ifl fits s20. The time constant of the filter
+is tau = 2^k x T, where T is the master period (P clock counts).
+
+The filter is exactly unity at DC. For an input held at x, ifl reaches x after
+a finite number of updates and stays there. From above, xf falls by at least
+one LSB per update until it equals x << 11. From below, it stops at most
+2^k - 1 LSB short of x << 11, which is less than half an LSB of ifl because k
+is at most 10. The droop of a steady load, and so the static load line, is
+therefore that of the unfiltered current, with no dead band or bias. At k = 0
+xf is x << 11 after every update and ifl equals x, so the current passes
+through unfiltered.
+
+xf resets to zero with the block and is kept in every loop state. While no
+phase switches the total current is zero, and xf decays to zero. LL_K, LL_EN
+and RLL are taken with the total-current strobe (section 5.1), and a write of
+each has the effect below.
+
+=============  ===============================================================
+Write          Effect
+=============  ===============================================================
+LL_K           Changes the time constant from the next update. xf keeps its
+               value, because its 11 fraction bits do not depend on k
+LL_EN          Changes the filter input, so the droop moves to its new value
+               with the time constant of the filter (in one update at k = 0)
+RLL            Scales the droop from the next update, as a step
+=============  ===============================================================
 
 The deviation of update n from the load-line setpoint (Vref - RLL x I) is
 
@@ -539,14 +581,60 @@ count. The loop runs its law in SS_CLOSED and CLOSED, the closed states.
 A request (a bank change ``i_bank_change``, or a commit) is judged by the loop
 state in its own cycle. A request in a closed state in cycle t takes effect at
 the end of the first update whose sample is accepted after cycle t, once that
-update has given its duty. Several requests before one boundary give one
-re-initialization. In any other state a request takes effect in the cycle
-after it, and an update that is already under way when the loop leaves the
-closed states applies nothing. A commit to a bank that is not active only
-writes the bank. A bank change, or a commit to the active bank, in a closed
-state re-initializes the state from update n so that the duty does not step
-while the error is steady. The integrator is moved only within its freeze
-rules, and P takes the rest.
+update has given its duty. Several requests before one boundary take effect
+together. In any other state a request takes effect in the cycle after it, and
+an update that is already under way when the loop leaves the closed states
+applies nothing. A commit to a bank that is not active only writes the bank.
+Requests still pending when the loop leaves the closed states apply at once
+with no shift. A commit while one is pending is ignored, and the register
+file refuses it. At the hand-over update the loop is not yet closed, so a
+request judged there applies at once and the hand-over preset stands.
+
+A bank change, or a commit to the active bank, in a closed state shifts the DC
+part of P into the new bank at the end of update n, so that the duty does not
+step while the error is steady. The histories of P and e are kept. Both P taps
+move by the change of the DC part and the integrator by the opposite amount.
+The transient part of P, which the old bank built from a recent change of e,
+stays in P and decays with the poles of the new bank. g_old is the g of the
+coefficients that ran update n, and g_new the g of the bank that is active
+after the boundary (the committed g for a commit to the active bank).
+
+``gd = g_new - g_old`` (s25)
+
+``d = term(gd, e[n], 4)`` (P units)
+
+``P0 = P[n] + d``, ``P1 = P[n-1] + d``, ``Is = I[n] - (d << 4)``
+
+These sums are exact. The shift sets P[n] = P0, P[n-1] = P1 and I[n] = Is,
+unless one of the conditions below holds, and then nothing moves.
+
+* d is zero.
+* P0 or P1 lies outside s32, or Is outside s36.
+* The fast path is active after update n.
+* d is negative, so that I would rise, and update n is high or T[n] is set.
+* d is positive, so that I would fall, and update n is low.
+
+These are the freeze rules of the integrator (section 5.3) applied to the
+direction of the shift. e[n] and e[n-1] are kept in every case, and the high
+and low flags of update n stand. I + (P[n] << 4) is the same before and after,
+so u'[n] equals u[n] bit for bit whether the shift applies or not, also while
+the truncation freeze or a clamp holds the integrator. A withheld shift leaves
+the DC part of P to settle to g_new x e through the new bank's own recursion.
+A change to a bank with the same g, which includes the active bank with
+unchanged coefficients, moves nothing and only changes the coefficients that
+update n + 1 runs. A bank change and a commit that meet at one boundary give
+one shift, with the g_new of the bank that is active after the boundary.
+
+Update n + 1 then runs the law with the new coefficients. With e steady and P
+at its DC value g_old x e, P stays at g_new x e, and u[n + 1] differs from u[n]
+only by the integrator's increment and the roundings of g and of the P
+recursion.
+
+The last closed-ramp update (section 5.5) uses a DC re-initialization
+instead, which also moves the transient part of P into the integrator.
+Here u'[n] is the u'[n] of the second preset of section 5.5, I[n] is the
+integrator after that preset, and g is the g of the bank that is active after
+the boundary.
 
 ``Pdc = sat(term(g, e[n], 4), 32)``
 
@@ -559,22 +647,9 @@ is active after update n
 ``I[n] = I'``, ``P[n] = P[n-1] = sat(((u'[n] << 12) - I') >>> 4, 32)``,
 ``e[n-1] = e[n]``
 
-Here u'[n] is u[n], or the u'[n] of the second preset of section 5.5 when the
-re-initialization meets it at the last closed-ramp update, and I[n] in the
-limits is the integrator after that preset. When I' equals Ir,
-P is Pdc. At the hand-over update the loop is not yet closed, so a request
-judged there applies at once and the hand-over preset stands.
-
-Every bank change request re-initializes in a closed state, even to the bank
-that is already active. Requests still pending when the loop leaves the
-closed states apply at once without re-initialization. A commit while one is
-pending is ignored, and the register file refuses it.
-
-Update n + 1 then runs the law with the new coefficients. With a steady e and
-I' = Ir its u differs from u'[n] only by the integrator's increment and the
-rounding of g. A bank change and a commit that meet at one boundary give one
-re-initialization with the coefficients of the bank that is active after the
-boundary.
+When I' equals Ir, P is Pdc. A bank change or a commit that meets the last
+closed-ramp update at one boundary takes no shift of its own, because the DC
+re-initialization already sets P from the g of the new bank.
 
 5.9 Fast-path settings
 ----------------------
@@ -664,6 +739,72 @@ so that enabling a trigger alone gives a bounded pulse. SETTLE_BAND resets to
 256 and SETTLE_COUNT to 25. A write of FP_SETTLE with either field outside its
 range is refused. The fast path carries load steps only. A load release is
 left to the voltage loop.
+
+5.10 Droop-filter settings
+--------------------------
+
+Unfiltered (LL_K = 0), the setpoint follows the sensed phase current. After a
+load release the phase current lies below the load while the output gives back
+its overshoot, so the setpoint rises past the load line, and each fast-path
+pulse then swings the current and the setpoint with it. With the load line on
+and the fast path enabled the level trigger entered 37 to 47 times after a
+release (``top_fp_release_*_ll1_*``). LL_K sets how far the droop follows such
+a swing.
+
+A fast-path pulse of eight phases raises the total current by about 270 A
+within one total-current update. The phases can lower it again no faster than
+N x Vout / L (8 x 0.75 V / 100 nH, 60 A/us), so the excursion lasts about
+4.5 us and carries Q = 270 A x 4.5 us / 2 = 607.5 A us. With fewer phases the
+pulse and the rate of fall shrink together, so the excursion lasts as long and
+carries less. At a load line of 0.2 mOhm (RLL 205) the unfiltered droop steps
+by 54 mV (6912 e units) at the update that sees the pulse.
+
+The criterion is that one fast-path pulse moves the droop by no more than the
+smallest SETTLE_BAND, 1 mV (128 e units). The pulse then neither clears the
+settle count of the slope trigger nor adds more than 1 mV to the e that the
+level trigger compares with FP_ENTRY (at least 20 mV), so a pulse cannot trip
+the next one through the setpoint. It gives two bounds.
+
+* The step at the update that sees the whole swing is 270 A x RLL / 2^k,
+  which needs 2^k >= 270 A x RLL / 1 mV (k >= 6 at 0.2 mOhm, at any
+  frequency).
+* Over the whole excursion the filter moves by at most RLL x Q / tau, which
+  needs tau >= 607.5 A us x RLL / 1 mV (121.5 us at 0.2 mOhm).
+
+The smallest time constant at which the fast path may run with the load line
+on is therefore 121.5 us at 0.2 mOhm, and it scales with RLL. The setting is
+the smallest k that meets both bounds. The figures at 0.2 mOhm are listed
+below, where the bound is RLL x Q / tau.
+
+====  ==========  ================  ===============  ================  ===============
+k     Step (mV)   tau at 400 kHz    Bound (mV)       tau at 1 MHz      Bound (mV)
+====  ==========  ================  ===============  ================  ===============
+4     3.38        40 us             3.04             16 us             7.59
+5     1.69        80 us             1.52             32 us             3.80
+6     0.84        160 us            0.76             64 us             1.90
+7     0.42        320 us            0.38             128 us            0.95
+8     0.21        640 us            0.19             256 us            0.47
+====  ==========  ================  ===============  ================  ===============
+
+The recommended LL_K at 0.2 mOhm is 6 at 400 kHz (P = 900, tau 160 us) and 7
+at 1 MHz (P = 360, tau 128 us). Between the two, the smallest k of at least 6
+with 2^k x T >= 121.5 us applies. Because k counts master periods, a setting
+made for 400 kHz is 2.5 times shorter at 1 MHz and must be raised when the
+period is lowered. The register file does not enforce the minimum, because it
+depends on RLL and PERIOD. With both fast-path triggers off any k in the
+range may be used, and k = 0 gives the unfiltered droop.
+
+The filter delays the load line after a real load change as well. The droop
+comes within 0.05 mV of its final value about tau x ln(RLL x dI / 0.05 mV)
+after a change dI, 6.5 tau (1.03 ms at 400 kHz and k = 6) for 40 to 200 A at
+0.2 mOhm, and a static-accuracy measurement with the load line on starts its
+window after that. The fast path still acts on the real undershoot of a load
+step, because the setpoint moves down only slowly.
+
+LL_K is the field RLL[19:16]. Its reset value is 0, and its range is 0 to 10.
+The 11 fraction bits of xf keep the shortfall of section 5.2 below half an LSB
+up to k = 10, and 10 already gives 2.56 ms at 400 kHz. A write of RLL with LL_K
+above 10 is refused, and neither field changes.
 
 6 Divider
 =========
