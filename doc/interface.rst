@@ -121,6 +121,11 @@ HINT_CMD or HINT_CANCEL while the table fires or       Handled one per cycle in 
 retires a hint                                         them; each hint still gets exactly one outcome
 COEF_COMMIT and a bank change at one update boundary   One shift, to the g of the bank active after the
                                                        boundary (Block Specification, section 5.8)
+BANK_MAP write that changes the bank of the present    A bank change, raised by the phase manager and
+switching count                                        judged like any other (Block Specification,
+                                                       sections 5.8 and 8.3)
+Shadow coefficient write while a commit is pending     Changes the shadow set only. The commit keeps the
+                                                       set taken in the cycle of its own write
 TIME_LO read capture and TIME_HI read                  TIME_HI returns the high word captured by the most
                                                        recent TIME_LO read
 =====================================================  ===================================================

@@ -574,9 +574,14 @@ add up in one direction. The comp bench measures both figures.
 
 Four banks each hold ki, b0, b1, b2, a1, a2 and g, where g is the DC gain of
 P from e (``(b0 + b1 + b2) / (1 + a1 + a2)``, scaled like b0). Software writes a
-shadow set and commits it to one bank with a single write. The active bank is
-the one that the phase manager selects from BANK_MAP for the switching phase
-count. The loop runs its law in SS_CLOSED and CLOSED, the closed states.
+shadow set and commits it to one bank with a single write. The commit takes
+all seven shadow values in the cycle of its COEF_COMMIT write, and shadow
+writes while it is pending change only the shadow set. The active bank is the
+one that the phase manager selects from BANK_MAP for the switching phase
+count. The phase manager raises a bank change whenever the switching count,
+or the bank that BANK_MAP gives for it, changes (section 8.3), so a BANK_MAP
+write that changes the bank of the present count is a bank change like any
+other. The loop runs its law in SS_CLOSED and CLOSED, the closed states.
 
 A request (a bank change ``i_bank_change``, or a commit) is judged by the loop
 state in its own cycle. A request in a closed state in cycle t takes effect at
@@ -589,6 +594,14 @@ Requests still pending when the loop leaves the closed states apply at once
 with no shift. A commit while one is pending is ignored, and the register
 file refuses it. At the hand-over update the loop is not yet closed, so a
 request judged there applies at once and the hand-over preset stands.
+
+Only the updates of the closed states read the coefficients. Because a
+request in a closed state takes effect only at an update boundary, every
+closed update runs one bank from its accept to its duty, and the past terms
+of the next update are computed with the bank that is active after the
+boundary. The updates of OFF, WAIT and SS_OPEN read no coefficient, and the
+hand-over preset sets P and both histories to zero (section 5.5), so a change
+before or during the hand-over update leaves no DC part of P to shift.
 
 A bank change, or a commit to the active bank, in a closed state shifts the DC
 part of P into the new bank at the end of update n, so that the duty does not
@@ -752,58 +765,66 @@ release (``top_fp_release_*_ll1_*``). LL_K sets how far the droop follows such
 a swing.
 
 A fast-path pulse of eight phases raises the total current by about 270 A
-within one total-current update. The phases can lower it again no faster than
-N x Vout / L (8 x 0.75 V / 100 nH, 60 A/us), so the excursion lasts about
-4.5 us and carries Q = 270 A x 4.5 us / 2 = 607.5 A us. With fewer phases the
-pulse and the rate of fall shrink together, so the excursion lasts as long and
-carries less. At a load line of 0.2 mOhm (RLL 205) the unfiltered droop steps
-by 54 mV (6912 e units) at the update that sees the pulse.
+(dI) within one total-current update. The phases can lower it again no faster
+than N x Vout / L (8 x 0.75 V / 100 nH, 60 A/us), so the filter input carries
+the excursion as a falling series of samples, one per master period T, from
+the one that sees the whole pulse.
+
+``s_i = max(dI - 60 A/us x i x T, 0)``, i = 0, 1, 2, ...
+
+With fewer phases the pulse and the rate of fall shrink together, so the
+series is no longer and no larger. Each sample moves xf by at most its own
+excursion over 2^k, so one pulse moves the droop by at most RLL x S / 2^k,
+where S is the sum of the s_i. The first term alone, 270 A x RLL / 2^k, is the
+step at the update that sees the pulse (54 mV / 2^k at 0.2 mOhm, RLL 205).
 
 The criterion is that one fast-path pulse moves the droop by no more than the
 smallest SETTLE_BAND, 1 mV (128 e units). The pulse then neither clears the
 settle count of the slope trigger nor adds more than 1 mV to the e that the
 level trigger compares with FP_ENTRY (at least 20 mV), so a pulse cannot trip
-the next one through the setpoint. It gives two bounds.
+the next one through the setpoint. It needs
 
-* The step at the update that sees the whole swing is 270 A x RLL / 2^k,
-  which needs 2^k >= 270 A x RLL / 1 mV (k >= 6 at 0.2 mOhm, at any
-  frequency).
-* Over the whole excursion the filter moves by at most RLL x Q / tau, which
-  needs tau >= 607.5 A us x RLL / 1 mV (121.5 us at 0.2 mOhm).
+``2^k >= RLL x S / 1 mV``, that is ``tau >= RLL x S x T / 1 mV``
 
-The smallest time constant at which the fast path may run with the load line
-on is therefore 121.5 us at 0.2 mOhm, and it scales with RLL. The setting is
-the smallest k that meets both bounds. The figures at 0.2 mOhm are listed
-below, where the bound is RLL x Q / tau.
+S x T is 975 A us at 400 kHz (S = 390 A), 900 A us at 500 kHz, 787.5 A us at
+800 kHz and 750 A us at 1 MHz (S = 750 A), so at 0.2 mOhm the time constant
+must be at least 195 us at 400 kHz and 150 us at 1 MHz. S x T grows with the
+period, so the smallest time constant at which the fast path may run with the
+load line on, at every frequency from 400 kHz to 1 MHz, is 195 us at
+0.2 mOhm. It scales with RLL.
 
-====  ==========  ================  ===============  ================  ===============
-k     Step (mV)   tau at 400 kHz    Bound (mV)       tau at 1 MHz      Bound (mV)
-====  ==========  ================  ===============  ================  ===============
-4     3.38        40 us             3.04             16 us             7.59
-5     1.69        80 us             1.52             32 us             3.80
-6     0.84        160 us            0.76             64 us             1.90
-7     0.42        320 us            0.38             128 us            0.95
-8     0.21        640 us            0.19             256 us            0.47
-====  ==========  ================  ===============  ================  ===============
+The bound and the largest movement of the droop of section 5.2 for one pulse
+on a steady 120 A at 0.2 mOhm, computed bit for bit, are listed below.
 
-The recommended LL_K at 0.2 mOhm is 6 at 400 kHz (P = 900, tau 160 us) and 7
-at 1 MHz (P = 360, tau 128 us). Between the two, the smallest k of at least 6
-with 2^k x T >= 121.5 us applies. Because k counts master periods, a setting
-made for 400 kHz is 2.5 times shorter at 1 MHz and must be raised when the
-period is lowered. The register file does not enforce the minimum, because it
-depends on RLL and PERIOD. With both fast-path triggers off any k in the
-range may be used, and k = 0 gives the unfiltered droop.
+====  ==========================  ==========================  ==========================
+k     400 kHz (P = 900)           500 kHz (P = 720)           1 MHz (P = 360)
+====  ==========================  ==========================  ==========================
+5     80 us, 2.44 mV, 2.38 mV     64 us, 2.82 mV, 2.68 mV     32 us, 4.69 mV, 4.30 mV
+6     160 us, 1.22 mV, 1.21 mV    128 us, 1.41 mV, 1.38 mV    64 us, 2.35 mV, 2.24 mV
+7     320 us, 0.61 mV, 0.61 mV    256 us, 0.70 mV, 0.70 mV    128 us, 1.17 mV, 1.15 mV
+8     640 us, 0.30 mV, 0.30 mV    512 us, 0.35 mV, 0.35 mV    256 us, 0.59 mV, 0.58 mV
+====  ==========================  ==========================  ==========================
+
+Each entry gives tau, the bound RLL x S / 2^k and the movement. The
+recommended LL_K at 0.2 mOhm is 7 at 400 kHz (tau 320 us) and 8 at 1 MHz
+(tau 256 us). At any other period the smallest k with 2^k >= RLL x S / 1 mV
+applies (7 at 500 kHz and at 800 kHz). Because k counts master periods, a
+setting made for 400 kHz is 2.5 times shorter at 1 MHz and must be raised
+when the period is lowered. The register file does not enforce the minimum,
+because it depends on RLL and PERIOD. With both fast-path triggers off any k
+in the range may be used, and k = 0 gives the unfiltered droop.
 
 The filter delays the load line after a real load change as well. The droop
 comes within 0.05 mV of its final value about tau x ln(RLL x dI / 0.05 mV)
-after a change dI, 6.5 tau (1.03 ms at 400 kHz and k = 6) for 40 to 200 A at
-0.2 mOhm, and a static-accuracy measurement with the load line on starts its
-window after that. The fast path still acts on the real undershoot of a load
-step, because the setpoint moves down only slowly.
+after a change dI, 6.5 tau for 40 to 200 A at 0.2 mOhm (2.08 ms at 400 kHz
+and k = 7, 1.66 ms at 1 MHz and k = 8), and a static-accuracy measurement with
+the load line on starts its window after that. The fast path still acts on the
+real undershoot of a load step, because the setpoint moves down only slowly.
 
 LL_K is the field RLL[19:16]. Its reset value is 0, and its range is 0 to 10.
 The 11 fraction bits of xf keep the shortfall of section 5.2 below half an LSB
-up to k = 10, and 10 already gives 2.56 ms at 400 kHz. A write of RLL with LL_K
+up to k = 10, and 10 covers a load line of 1.3 mOhm at 1 MHz by the rule
+above. A write of RLL with LL_K
 above 10 is refused, and neither field changes.
 
 6 Divider
