@@ -146,6 +146,14 @@ package mrm_reg_pkg;
   typedef logic [SETTLE_BAND_W-1:0]  settle_band_t;
   typedef logic [SETTLE_COUNT_W-1:0] settle_count_t;
 
+  // RLL fields and the range of the droop-filter exponent
+  localparam int RLL_W    = 16;
+  localparam int LL_K_W   = 4;
+  localparam int LL_K_LSB = 16;
+  localparam int LL_K_MAX = 10;
+
+  typedef logic [LL_K_W-1:0] ll_k_t;
+
   typedef struct packed {
     // CTRL
     logic                      rail_en;
@@ -170,6 +178,7 @@ package mrm_reg_pkg;
     u16_t                      ss_step;
     u16_t                      ss_timeout;
     u16_t                      rll;
+    ll_k_t                     ll_k;
     logic [2*NPH-1:0]          bank_map;
     coef_set_t                 coef_shadow;
     u16_t                      fp_entry;
@@ -233,6 +242,7 @@ package mrm_reg_pkg;
   localparam u16_t                RST_FP_HOLDOFF   = 16'd64;
   localparam settle_band_t        RST_SETTLE_BAND  = 12'd256;
   localparam settle_count_t       RST_SETTLE_COUNT = 8'd25;
+  localparam ll_k_t               RST_LL_K         = 4'd0;
   localparam logic [4:0]          RST_EST_K        = 5'd10;
   localparam timer_t              RST_DWELL        = 32'd36000;
   localparam timer_t              RST_WAKE_TIMEOUT = 32'd36000;

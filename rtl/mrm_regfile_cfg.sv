@@ -55,6 +55,7 @@ module mrm_regfile_cfg
     cfg.fp_holdoff    = RST_FP_HOLDOFF;
     cfg.settle_band   = RST_SETTLE_BAND;
     cfg.settle_count  = RST_SETTLE_COUNT;
+    cfg.ll_k          = RST_LL_K;
     cfg.est_k         = RST_EST_K;
     cfg.dwell         = RST_DWELL;
     cfg.wake_timeout  = RST_WAKE_TIMEOUT;
@@ -97,7 +98,10 @@ module mrm_regfile_cfg
       A_DUTY_LIM:              view.data = {cfg.duty_max, cfg.duty_min};
       A_VREF:                  view.data[15:0] = cfg.vref;
       A_SS_STEP:               view.data = {cfg.ss_timeout, cfg.ss_step};
-      A_RLL:                   view.data[15:0] = cfg.rll;
+      A_RLL: begin
+        view.data[RLL_W-1:0]        = cfg.rll;
+        view.data[LL_K_LSB+:LL_K_W] = cfg.ll_k;
+      end
       A_BANK_MAP:              view.data[2*NPH-1:0] = cfg.bank_map;
       A_COEF_BASE + 12'h000:   view.data = sign_extend(DATA_W'(cfg.coef_shadow.ki), COEF_W);
       A_COEF_BASE + 12'h004:   view.data = sign_extend(DATA_W'(cfg.coef_shadow.b0), COEF_W);
@@ -167,7 +171,10 @@ module mrm_regfile_cfg
       A_DUTY_LIM:              {result.duty_max, result.duty_min} = data;
       A_VREF:                  result.vref = data[15:0];
       A_SS_STEP:               {result.ss_timeout, result.ss_step} = data;
-      A_RLL:                   result.rll = data[15:0];
+      A_RLL: begin
+        result.rll  = data[RLL_W-1:0];
+        result.ll_k = data[LL_K_LSB+:LL_K_W];
+      end
       A_BANK_MAP:              result.bank_map = data[2*NPH-1:0];
       A_COEF_BASE + 12'h000:   result.coef_shadow.ki = data[COEF_W-1:0];
       A_COEF_BASE + 12'h004:   result.coef_shadow.b0 = data[COEF_W-1:0];
@@ -243,6 +250,9 @@ module mrm_regfile_cfg
       end
       A_EST_CFG: begin
         legal = (data[4:0] >= 5'(EST_K_MIN)) && (data[4:0] <= 5'(EST_K_MAX));
+      end
+      A_RLL: begin
+        legal = (data[LL_K_LSB+:LL_K_W] <= ll_k_t'(LL_K_MAX));
       end
       A_SKIP_MARGIN: begin
         legal = (data[MARGIN_W-1:0] != '0);
@@ -324,6 +334,8 @@ module mrm_regfile_cfg
       o_cfg.settle_band <= settle_band_t'(SETTLE_BAND_MAX));
   a_settle_count_range :
   assert property (o_cfg.settle_count >= settle_count_t'(SETTLE_COUNT_MIN));
+  a_ll_k_range :
+  assert property (o_cfg.ll_k <= ll_k_t'(LL_K_MAX));
 `endif
 
 endmodule

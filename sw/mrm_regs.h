@@ -21,6 +21,7 @@
 #define MRM_SETTLE_BAND_MIN             128u
 #define MRM_SETTLE_BAND_MAX             512u
 #define MRM_SETTLE_COUNT_MIN            10u
+#define MRM_LL_K_MAX                    10u
 #define MRM_NBANK                       4u
 #define MRM_HINT_DEPTH                  16u
 #define MRM_EVLOG_DEPTH                 32u
@@ -138,6 +139,7 @@
 #define MRM_DUTY_LIM_RESET              0x40000000u
 #define MRM_VREF_RESET                  9600u
 #define MRM_SS_STEP_RESET               0x00400040u
+#define MRM_RLL_RESET                   0x00000000u
 #define MRM_FP_ENTRY_RESET              0x0000FFFFu
 #define MRM_FP_EXIT_RESET               0x00000000u
 #define MRM_FP_SLOPE_RESET              0x0000FFFFu
@@ -194,6 +196,11 @@
 #define MRM_DUTY_LIM_MIN_MASK           0x0000FFFFu
 #define MRM_DUTY_LIM_MAX_SHIFT          16u
 #define MRM_DUTY_LIM_MAX_MASK           0xFFFF0000u
+
+#define MRM_RLL_RLL_SHIFT               0u
+#define MRM_RLL_RLL_MASK                0x0000FFFFu
+#define MRM_RLL_LL_K_SHIFT              16u
+#define MRM_RLL_LL_K_MASK               0x000F0000u
 
 #define MRM_BANK_MAP_SHIFT(n)           (2u * ((unsigned)(n) - 1u))
 #define MRM_BANK_MAP_MASK(n)            (0x3u << MRM_BANK_MAP_SHIFT(n))

@@ -258,6 +258,50 @@ module tb_regfile;
   endtask
 
   // ---------------------------------------------------------------------------
+  // RLL: load line and droop-filter field, range of LL_K after the strobes
+  // ---------------------------------------------------------------------------
+  localparam int LL_K_LIMIT = 10;
+  localparam data_t RLL_FIELDS = 32'h000F_FFFF;
+
+  task automatic test_rll();
+    data_t       value;
+    data_t       word;
+    data_t       merged;
+    logic  [3:0] strb;
+    logic  [1:0] resp;
+    int          refused = 0;
+
+    word = '0;
+    read_check(A_RLL, word, "RLL reset value");
+    check(cfg.ll_k == '0, "LL_K reset value");
+    for (int round = 0; round < ROUNDS; round++) begin
+      value = random_word();
+      if (round % 4 == 0) value[19:16] = 4'($urandom_range(0, LL_K_LIMIT));
+      strb = 4'($urandom_range(1, 15));
+      write(A_RLL, value, strb, resp);
+      merged = word;
+      for (int b = 0; b < 4; b++) if (strb[b]) merged[8*b+:8] = value[8*b+:8];
+      merged = merged & RLL_FIELDS;
+      if (int'(merged[19:16]) > LL_K_LIMIT) begin
+        refused++;
+        check(resp == RESP_SLVERR, $sformatf(
+              "RLL write with LL_K %0d: resp %0d", merged[19:16], resp));
+      end else begin
+        check(resp == RESP_OKAY, $sformatf("RLL write with LL_K %0d: resp %0d", merged[19:16], resp
+              ));
+        word = merged;
+      end
+      read_check(A_RLL, word, "RLL after a write");
+      check(
+          cfg.rll == word[15:0] && cfg.ll_k == word[19:16], $sformatf(
+          "RLL fields %0d and %0d, expected %0d and %0d", cfg.rll, cfg.ll_k, word[15:0], word[19:16]
+          ));
+    end
+    check(refused > 0 && refused < ROUNDS, $sformatf(
+          "RLL writes refused %0d of %0d", refused, ROUNDS));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -275,6 +319,7 @@ module tb_regfile;
     rst_n = 1'b1;
 
     test_vinuv_cfg();
+    test_rll();
     test_status_words();
 
     $display("%0d passed, %0d failed", passed, failed);
