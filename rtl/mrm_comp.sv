@@ -106,8 +106,10 @@ module mrm_comp
   logic                     busy;
   logic                     accept;
   coef_set_t                coef;
+  coef_t                    g_prev;
   logic                     coef_reinit;
   logic                     reinit;
+  logic                     shift;
 
   assign busy = (step_r != '0);
 
@@ -142,33 +144,55 @@ module mrm_comp
   assign o_drop_count = drop_count_r;
 
   // ---------------------------------------------------------------------------
-  // Droop from the total current
+  // Droop from the filtered total current
   // ---------------------------------------------------------------------------
-  // Samples accepted from four cycles after the strobe take the new droop, so
-  // the pipeline keeps exactly three stages after the input register.
+  // Samples accepted from four cycles after the strobe take the new droop:
+  // difference, filter state, partial products, then the rounded sum. The
+  // state is kept half an LSB of the filtered current above xf, so that the
+  // rounding of the filtered current is a plain bit select.
+  localparam int XF_W = ITOT_W + XF_FRAC;
+  localparam int XD_W = XF_W + 1;
+  localparam logic signed [XF_W-1:0] XF_HALF = XF_W'(1) <<< (XF_FRAC - 1);
+
+  typedef logic signed [XF_W-1:0] xf_t;
+  typedef logic signed [XD_W-1:0] xd_t;
+
   logic                   droop_valid1_r;
-  logic   [   ITOT_W-2:0] droop_itot_r;
+  xd_t                    droop_diff_r;
+  ll_k_t                  droop_k_r;
   u16_t                   droop_rll_r;
   logic                   droop_valid2_r;
+  xf_t                    droop_xs_r;
+  logic                   droop_valid3_r;
   logic   [DROOP_P_W-1:0] droop_pp_lo_r;
   logic   [DROOP_P_W-1:0] droop_pp_hi_r;
-  logic                   droop_valid3_r;
-  logic   [DROOP_P_W-1:0] droop_sum_r;
   droop_t                 droop_r;
+  itot_t                  droop_in;
+  xf_t                    droop_target;
+  itot_t                  droop_ifl;
+  logic   [   ITOT_W-2:0] droop_mag;
+  logic   [DROOP_P_W-1:0] droop_sum;
   logic   [DROOP_P_W-1:0] droop_scaled;
 
-  assign droop_scaled = droop_sum_r >> DROOP_SHIFT;
+  assign droop_in = i_cfg.ll_en ? i_itot : '0;
+  assign droop_target = {droop_in, 1'b1, {(XF_FRAC - 1) {1'b0}}};
+  assign droop_ifl = droop_xs_r[XF_W-1:XF_FRAC];
+  assign droop_mag = droop_ifl[ITOT_W-1] ? '0 : droop_ifl[ITOT_W-2:0];
+  assign droop_sum = (droop_pp_hi_r << DROOP_LO_W) + droop_pp_lo_r +
+      DROOP_P_W'(1 << (DROOP_SHIFT - 1));
+  assign droop_scaled = droop_sum >> DROOP_SHIFT;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       droop_valid1_r <= 1'b0;
-      droop_itot_r   <= '0;
+      droop_diff_r   <= '0;
+      droop_k_r      <= '0;
       droop_rll_r    <= '0;
       droop_valid2_r <= 1'b0;
+      droop_xs_r     <= XF_HALF;
+      droop_valid3_r <= 1'b0;
       droop_pp_lo_r  <= '0;
       droop_pp_hi_r  <= '0;
-      droop_valid3_r <= 1'b0;
-      droop_sum_r    <= '0;
       droop_r        <= '0;
     end else begin
       droop_valid1_r <= i_itot_valid;
@@ -176,16 +200,16 @@ module mrm_comp
       droop_valid3_r <= droop_valid2_r;
 
       if (i_itot_valid) begin
-        droop_itot_r <= (i_cfg.ll_en && !i_itot[ITOT_W-1]) ? i_itot[ITOT_W-2:0] : '0;
+        droop_diff_r <= XD_W'(droop_target) - XD_W'(droop_xs_r);
+        droop_k_r    <= i_cfg.ll_k;
         droop_rll_r  <= i_cfg.rll;
       end
       if (droop_valid1_r) begin
-        droop_pp_lo_r <= DROOP_P_W'(droop_rll_r) * DROOP_P_W'(droop_itot_r[DROOP_LO_W-1:0]);
-        droop_pp_hi_r <= DROOP_P_W'(droop_rll_r) * DROOP_P_W'(droop_itot_r[ITOT_W-2:DROOP_LO_W]);
+        droop_xs_r <= droop_xs_r + xf_t'(droop_diff_r >>> droop_k_r);
       end
       if (droop_valid2_r) begin
-        droop_sum_r <= (droop_pp_hi_r << DROOP_LO_W) + droop_pp_lo_r +
-            DROOP_P_W'(1 << (DROOP_SHIFT - 1));
+        droop_pp_lo_r <= DROOP_P_W'(droop_rll_r) * DROOP_P_W'(droop_mag[DROOP_LO_W-1:0]);
+        droop_pp_hi_r <= DROOP_P_W'(droop_rll_r) * DROOP_P_W'(droop_mag[ITOT_W-2:DROOP_LO_W]);
       end
       if (droop_valid3_r) begin
         droop_r <= (droop_scaled > DROOP_P_W'({DROOP_W{1'b1}})) ? '1 : droop_scaled[DROOP_W-1:0];
@@ -358,9 +382,10 @@ module mrm_comp
   assign tstep_load  = (step_r == comp_step_t'(COMP_STEP_G + COMP_MUL_LAT)) &&
       (mode == LOOP_SS) && handover;
 
-  // The last closed-ramp update re-initializes as a bank change does, and a
-  // request at the same boundary adds no second one.
-  assign reinit = coef_reinit || last;
+  // The last closed-ramp update takes the DC re-initialization, which already
+  // sets P from the new bank, so a request at the same boundary adds no shift.
+  assign reinit = last;
+  assign shift = coef_reinit && !last;
 
   // ---------------------------------------------------------------------------
   // Update sequencer
@@ -443,9 +468,9 @@ module mrm_comp
           mul_b     = $signed({{(COMP_MUL_B_W - 16) {1'b0}}, ss_step_r});
           mul_round = ROUND_16;
         end else begin
-          mul_issue = closed_ok && reinit;
-          mul_a     = COMP_MUL_A_W'(coef.g);
-          mul_b     = COMP_MUL_B_W'(e1);
+          mul_issue = closed_ok && (reinit || shift);
+          mul_a = reinit ? COMP_MUL_A_W'(coef.g) : COMP_MUL_A_W'(coef.g) - COMP_MUL_A_W'(g_prev);
+          mul_b = COMP_MUL_B_W'(e1);
           mul_round = ROUND_B;
         end
       end
@@ -557,6 +582,7 @@ module mrm_comp
       .i_ramp     (ramp_used),
       .i_fast_next(fast_next),
       .i_reinit   (reinit),
+      .i_shift    (shift),
       .i_prod     (prod_r),
       .i_draw_hi  (draw_hi),
       .i_draw_lo  (draw_lo),
@@ -629,6 +655,7 @@ module mrm_comp
       .i_arm        (accept),
       .i_boundary   (update_end && closed_mode),
       .o_coef       (coef),
+      .o_g_prev     (g_prev),
       .o_reinit     (coef_reinit),
       .o_pending    (o_coef_pending)
   );
@@ -649,6 +676,10 @@ module mrm_comp
     assert (COMP_STEP_FF >= COMP_STEP_U + 1)
     else $error("mrm_comp duty multiply issued before onepu is ready");
   end
+
+  // The filter state is read one cycle before its write lands
+  a_itot_spaced :
+  assert property (i_itot_valid |=> !i_itot_valid);
 
   // Pipeline
   a_one_in_flight :

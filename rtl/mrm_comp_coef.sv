@@ -16,6 +16,7 @@ module mrm_comp_coef
     input  logic      i_arm,
     input  logic      i_boundary,
     output coef_set_t o_coef,
+    output coef_t     o_g_prev,
     output logic      o_reinit,
     output logic      o_pending
 );
@@ -36,6 +37,7 @@ module mrm_comp_coef
   logic                  bank_armed_valid_r;
 
   logic                  reinit_r;
+  coef_t                 g_prev_r;
 
   // ---------------------------------------------------------------------------
   // Request handling
@@ -63,6 +65,7 @@ module mrm_comp_coef
       bank_armed_r       <= '0;
       bank_armed_valid_r <= 1'b0;
       reinit_r           <= 1'b0;
+      g_prev_r           <= '0;
     end else begin
       reinit_r <= 1'b0;
 
@@ -88,6 +91,8 @@ module mrm_comp_coef
       end else begin
         // Boundary of the update that holds the armed requests
         if (apply) begin
+          // g of the update that ends here, for the shift to the new bank
+          g_prev_r <= o_coef.g;
           if (commit_armed_r) begin
             bank_r[staged_bank_r] <= staged_r;
             commit_pending_r      <= 1'b0;
@@ -122,6 +127,7 @@ module mrm_comp_coef
   end
 
   assign o_coef    = bank_r[active_r];
+  assign o_g_prev  = g_prev_r;
   assign o_reinit  = reinit_r;
   assign o_pending = commit_pending_r;
 

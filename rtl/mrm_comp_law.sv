@@ -22,6 +22,7 @@ module mrm_comp_law
     input  logic        [RAMP_W-1:0] i_ramp,
     input  logic                     i_fast_next,
     input  logic                     i_reinit,
+    input  logic                     i_shift,
     // Shared multiplier and duty
     input  comp_prod_t               i_prod,
     input  logic                     i_draw_hi,
@@ -104,6 +105,7 @@ module mrm_comp_law
   logic                      clamp_hi_r;
   logic                      clamp_lo_r;
   logic                      reinit_r;
+  logic                      shift_r;
   logic                      fast_after_r;
 
   // ---------------------------------------------------------------------------
@@ -238,6 +240,51 @@ module mrm_comp_law
   end
 
   // ---------------------------------------------------------------------------
+  // Shift of the DC part of P at a bank change or commit
+  // ---------------------------------------------------------------------------
+  // Both P taps move by d and I by -(d << 4), or nothing moves, so that
+  // I + (P << 4) and with it u stay exact. The candidates and the sign of d
+  // are registered first, and the freeze rules pick at the restart step.
+  acc_t   shift_p0;
+  acc_t   shift_p1;
+  acc_t   shift_i;
+  pfix_t  shift_p0_r;
+  pfix_t  shift_p1_r;
+  integ_t shift_i_r;
+  logic   shift_fits_r;
+  logic   shift_pos_r;
+  logic   shift_neg_r;
+  logic   shift_held;
+  logic   shift_apply;
+
+  assign shift_p0 = acc_t'(p1_r) + acc_t'(prod_b);
+  assign shift_p1 = acc_t'(p2_r) + acc_t'(prod_b);
+  assign shift_i  = acc_t'(integ_r) - (acc_t'(prod_b) <<< PI_SHIFT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shift_p0_r   <= '0;
+      shift_p1_r   <= '0;
+      shift_i_r    <= '0;
+      shift_fits_r <= 1'b0;
+      shift_pos_r  <= 1'b0;
+      shift_neg_r  <= 1'b0;
+    end else if (i_step == comp_step_t'(COMP_STEP_PDC)) begin
+      shift_p0_r <= pfix_t'(shift_p0);
+      shift_p1_r <= pfix_t'(shift_p1);
+      shift_i_r <= integ_t'(shift_i);
+      shift_fits_r <= (shift_p0 <= P_MAX) && (shift_p0 >= P_MIN) && (shift_p1 <= P_MAX) &&
+          (shift_p1 >= P_MIN) && (shift_i <= I_MAX) && (shift_i >= I_MIN);
+      shift_pos_r <= !prod_b[COMP_SUM_W-1] && (prod_b != '0);
+      shift_neg_r <= prod_b[COMP_SUM_W-1];
+    end
+  end
+
+  assign shift_held = fast_after_r || (shift_neg_r && (clamp_hi_r || i_trunc)) ||
+      (shift_pos_r && clamp_lo_r);
+  assign shift_apply = shift_r && shift_fits_r && !shift_held;
+
+  // ---------------------------------------------------------------------------
   // Loop state
   // ---------------------------------------------------------------------------
   ufix_t u_out_r;
@@ -256,6 +303,7 @@ module mrm_comp_law
       clamp_hi_r  <= 1'b0;
       clamp_lo_r  <= 1'b0;
       reinit_r    <= 1'b0;
+      shift_r     <= 1'b0;
     end else begin
       if (i_clear) begin
         integ_r     <= '0;
@@ -269,6 +317,7 @@ module mrm_comp_law
         clamp_hi_r  <= 1'b0;
         clamp_lo_r  <= 1'b0;
         reinit_r    <= 1'b0;
+        shift_r     <= 1'b0;
       end
 
       // Every update shows the u and I of its law, even one cut short by a rail stop
@@ -305,6 +354,7 @@ module mrm_comp_law
           // Bumpless restart with the new coefficients
           comp_step_t'(COMP_STEP_G): begin
             reinit_r   <= i_reinit;
+            shift_r    <= i_shift;
             past_sum_r <= '0;
             if (i_reinit) begin
               e2_r <= e1_r;
@@ -318,6 +368,10 @@ module mrm_comp_law
               integ_r <= keep_i ? integ_r : ir_r;
               p1_r    <= keep_i ? p_keep_r : p_ir;
               p2_r    <= keep_i ? p_keep_r : p_ir;
+            end else if (shift_apply) begin
+              integ_r <= shift_i_r;
+              p1_r    <= shift_p0_r;
+              p2_r    <= shift_p1_r;
             end
           end
           comp_step_t'(COMP_STEP_B2 + COMP_MUL_LAT): begin
@@ -388,6 +442,31 @@ module mrm_comp_law
       (i_step == comp_step_t'(COMP_STEP_REINIT)) |=> integ_r >= $past(
       integ_r
   ));
+
+  // The shift keeps I + (P << 4) and the freeze rules
+  a_shift_keeps_sum :
+  assert property (i_closed_ok && shift_r && (i_step == comp_step_t'(COMP_STEP_REINIT)) |=>
+      (acc_t'(integ_r) + (acc_t'(p1_r) <<< PI_SHIFT)) ==
+      $past(
+      acc_t'(integ_r) + (acc_t'(p1_r) <<< PI_SHIFT)
+  ));
+  a_shift_fast_keeps_i :
+  assert property (i_closed_ok && shift_r && fast_after_r &&
+      (i_step == comp_step_t'(COMP_STEP_REINIT)) |=> $stable(
+      integ_r
+  ));
+  a_shift_high_no_rise :
+  assert property (i_closed_ok && shift_r && (clamp_hi_r || i_trunc) &&
+      (i_step == comp_step_t'(COMP_STEP_REINIT)) |=> integ_r <= $past(
+      integ_r
+  ));
+  a_shift_low_no_fall :
+  assert property (i_closed_ok && shift_r && clamp_lo_r &&
+      (i_step == comp_step_t'(COMP_STEP_REINIT)) |=> integ_r >= $past(
+      integ_r
+  ));
+  a_shift_alone :
+  assert property (!(shift_r && reinit_r));
 
   // Cleared and held outside the closed states
   a_state_cleared :

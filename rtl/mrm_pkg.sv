@@ -81,6 +81,7 @@ package mrm_pkg;
   // ---------------------------------------------------------------------------
   localparam int DROOP_W      = 17;
   localparam int DROOP_SHIFT  = 9;
+  localparam int XF_FRAC      = 11;
   localparam int E_W          = 18;
   localparam int COEF_W       = 24;
   localparam int B_SHIFT      = 12;
