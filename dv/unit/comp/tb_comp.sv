@@ -269,6 +269,11 @@ module tb_comp;
   task automatic random_cfg();
     cfg.duty_min = chance(50) ? 16'd0 : 16'(range(0, 3000));
     cfg.duty_max = chance(20) ? 16'hFFFF : 16'(range(3000, 20000));
+    // limits crossed, where DUTY_MAX wins the clamp and both flags can be set
+    if (chance(5)) begin
+      cfg.duty_min = 16'(range(3001, 20000));
+      cfg.duty_max = 16'(range(3000, int'(cfg.duty_min) - 1));
+    end
     cfg.ss_step = chance(20) ? 16'hFFFF : 16'(range(1, 20000));
     cfg.fp_entry = chance(30) ? 16'hFFFF : 16'(range(0, 4000));
     cfg.fp_exit = s16_t'(range(-2000, 2000));
@@ -280,6 +285,7 @@ module tb_comp;
     cfg.settle_count = chance(70) ? settle_count_t'(range(0, 12)) : settle_count_t'(range(0, 255));
     cfg.rll = 16'(range(0, 3000));
     cfg.ll_en = chance(60);
+    cfg.ll_k = chance(40) ? '0 : ll_k_t'(range(1, LL_K_MAX));
     cfg.skip_en = chance(40);
     cfg.skip_margin = chance(50) ? RST_SKIP_MARGIN : margin_t'(range(1, 400));
     cfg.period = period_t'(range(360, 900));
@@ -645,7 +651,8 @@ module tb_comp;
     end
     near_sample = err_valid || next_sample - cycle <= 2 || cycle - last_sample <= 2;
 
-    if (chance(1)) begin
+    // total-current updates come at most every other cycle, as from the sense unit
+    if (chance(1) && cycle - last_itot > 1) begin
       itot_valid = 1'b1;
       itot       = itot_t'(chance(90) ? range(-500, 20000) : range(-524288, 524287));
     end
@@ -945,6 +952,10 @@ module tb_comp;
   localparam int BANK_DESIGN[NBANK] = '{7, 5, 6, 0};
 
   task automatic closed_start(int active);
+    closed_start_map(active, BANK_DESIGN);
+  endtask
+
+  task automatic closed_start_map(int active, int design_map[NBANK]);
     for (int n = 0; n < 64; n++) begin
       step();
       check_outputs();
@@ -969,7 +980,7 @@ module tb_comp;
       end
 
       // one commit per bank, each applied at once while OFF
-      if (n >= 20 && n < 36 && n % 4 == 0) cfg.coef_shadow = designed[BANK_DESIGN[(n-20)/4]];
+      if (n >= 20 && n < 36 && n % 4 == 0) cfg.coef_shadow = designed[design_map[(n-20)/4]];
       if (n >= 20 && n < 36 && n % 4 == 2) begin
         coef_commit      = 1'b1;
         coef_commit_bank = bank_t'((n - 20) / 4);
@@ -1106,6 +1117,297 @@ module tb_comp;
     $display(
         "bank pairs: %0d ordered pairs, duty shift at the change update %0d LSB, at the next %0d LSB, P step before the change %0d",
         NBANK * NBANK, worst_change, worst_next, worst_settle);
+  endtask
+
+
+  // ---------------------------------------------------------------------------
+  // Change between two identical banks after an error step
+  // ---------------------------------------------------------------------------
+  // Banks 0 and 1 hold the same designed set. A change from 0 to 1 at any
+  // offset after an error step must give the u, integrator and duty sequence
+  // of the run without the change.
+  localparam int IDENT_MAP[NBANK] = '{7, 7, 6, 0};
+  localparam int IDENT_QUIET = 30;
+  localparam int IDENT_AFTER = 16;
+  localparam int IDENT_OFFSETS = 11;
+  localparam longint IDENT_STEP = 1280;
+
+  longint ident_u    [$];
+  longint ident_integ[$];
+  longint ident_duty [$];
+
+  task automatic ident_run(int offset, bit change);
+    int updates = 0;
+    int total = IDENT_QUIET + IDENT_AFTER;
+    longint e_now;
+
+    closed_start_map(0, IDENT_MAP);
+    ident_u.delete();
+    ident_integ.delete();
+    ident_duty.delete();
+    while (updates < total || cycle - last_accept <= SETTLE) begin
+      step();
+      check_outputs();
+      if (duty_valid) begin
+        ident_u.push_back(longint'(u_value));
+        ident_integ.push_back(longint'(u_dut.u_law.integ_r));
+        ident_duty.push_back(longint'(duty));
+      end
+      idle_inputs();
+      if (cycle >= next_sample && updates < total) begin
+        e_now       = (updates >= IDENT_QUIET) ? IDENT_STEP : 0;
+        err_valid   = 1'b1;
+        err_filt    = verrf_t'(-e_now);
+        err_raw     = verr_t'((-e_now) >>> VERRF_FRAC);
+        next_sample = cycle + 24;
+      end
+      // update IDENT_QUIET + offset is the change update
+      if (change && updates == IDENT_QUIET + offset && cycle == last_accept + 3) begin
+        bank_change = 1'b1;
+        bank        = bank_t'(1);
+      end
+      end_cycle();
+      if (err_valid) updates++;
+    end
+  endtask
+
+  task automatic identical_banks();
+    longint plain_u    [$];
+    longint plain_integ[$];
+    longint plain_duty [$];
+    int     differ;
+    int     moved;
+
+    ident_run(0, 1'b0);
+    plain_u     = ident_u;
+    plain_integ = ident_integ;
+    plain_duty  = ident_duty;
+    moved       = 0;
+    for (int n = IDENT_QUIET + 1; n < plain_u.size(); n++) begin
+      if (plain_u[n] != plain_u[n-1]) moved++;
+    end
+    check_true("identical banks: u moves after the error step", moved >= IDENT_AFTER / 2);
+
+    for (int offset = 0; offset < IDENT_OFFSETS; offset++) begin
+      ident_run(offset, 1'b1);
+      check($sformatf("identical banks, change %0d after the step: updates", offset),
+            ident_u.size(), plain_u.size());
+      differ = 0;
+      for (int n = 0; n < plain_u.size() && n < ident_u.size(); n++) begin
+        if (ident_u[n] != plain_u[n] || ident_integ[n] != plain_integ[n] ||
+            ident_duty[n] != plain_duty[n]) begin
+          if (differ == 0) begin
+            $display(
+                "identical banks, change %0d after the step: update %0d u %0d/%0d I %0d/%0d D %0d/%0d",
+                offset, n, plain_u[n], ident_u[n], plain_integ[n], ident_integ[n], plain_duty[n],
+                ident_duty[n]);
+          end
+          differ++;
+        end
+      end
+      check($sformatf("identical banks, change %0d after the step: updates that differ", offset),
+            differ, 0);
+      check($sformatf("identical banks, change %0d after the step: active bank", offset),
+            longint'(u_dut.u_coef.active_r), 1);
+    end
+    $display("identical banks: %0d offsets against the run without a change, %0d updates each",
+             IDENT_OFFSETS, plain_u.size());
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Integrator held at DUTY_MIN
+  // ---------------------------------------------------------------------------
+  // With Draw below DUTY_MIN and e negative, ki x e pushes further down, so I
+  // must hold. A positive e afterwards must move it, so the hold is real.
+  localparam int LOW_UPDATES = 40;
+  localparam duty_t LOW_DUTY_MIN = 16'd12000;
+
+  task automatic low_run(longint e_hold, int updates, ref longint integ_seen[$],
+                         ref longint duty_seen[$]);
+    int sent = 0;
+    integ_seen.delete();
+    duty_seen.delete();
+    while (sent < updates || cycle - last_accept <= SETTLE) begin
+      step();
+      check_outputs();
+      if (duty_valid) begin
+        integ_seen.push_back(longint'(u_dut.u_law.integ_r));
+        duty_seen.push_back(longint'(duty));
+      end
+      idle_inputs();
+      if (cycle >= next_sample && sent < updates) begin
+        err_valid   = 1'b1;
+        err_filt    = verrf_t'(-e_hold);
+        err_raw     = verr_t'((-e_hold) >>> VERRF_FRAC);
+        next_sample = cycle + 24;
+        sent++;
+      end
+      end_cycle();
+    end
+  endtask
+
+  task automatic low_hold();
+    longint integ_seen[$];
+    longint duty_seen [$];
+    int     moved;
+
+    closed_start(0);
+    check_true("low hold: designed ki is positive", u_dut.coef.ki > 0);
+    cfg.duty_min = LOW_DUTY_MIN;
+    low_run(-640, LOW_UPDATES, integ_seen, duty_seen);
+    moved = 0;
+    for (int n = 2; n < integ_seen.size(); n++) begin
+      check("low hold: duty at DUTY_MIN", duty_seen[n], longint'(LOW_DUTY_MIN));
+      if (integ_seen[n] != integ_seen[n-1]) moved++;
+    end
+    check("low hold: integrator moves at DUTY_MIN with e negative", moved, 0);
+
+    low_run(640, 10, integ_seen, duty_seen);
+    moved = 0;
+    for (int n = 1; n < integ_seen.size(); n++) begin
+      if (integ_seen[n] > integ_seen[n-1]) moved++;
+    end
+    check_true("low hold: integrator rises at DUTY_MIN with e positive", moved >= 8);
+    cfg.duty_min = 16'd0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Droop filter against the recursion of the specification
+  // ---------------------------------------------------------------------------
+  localparam int DROOP_GAP = 30;
+  localparam int DROOP_SAMPLE_AT = 8;
+  localparam int XF_FRAC = 11;
+  localparam longint DROOP_MAX = (64'sd1 <<< DROOP_W) - 1;
+
+  longint bench_xf;
+
+  function automatic longint bench_ifl();
+    return (bench_xf + (64'sd1 <<< (XF_FRAC - 1))) >>> XF_FRAC;
+  endfunction
+
+  function automatic longint bench_droop_of(longint current, longint rll);
+    longint d = (rll * ((current > 0) ? current : 0) + 256) >>> DROOP_SHIFT;
+    return (d > DROOP_MAX) ? DROOP_MAX : d;
+  endfunction
+
+  function automatic longint bench_filter(longint current, bit ll_en, int k);
+    longint x = ll_en ? current : 0;
+    bench_xf = bench_xf + (((x <<< XF_FRAC) - bench_xf) >>> k);
+    return bench_droop_of(bench_ifl(), longint'(cfg.rll));
+  endfunction
+
+  // One total-current update and the droop that the next sample takes
+  task automatic droop_update(longint current, output longint seen);
+    for (int n = 0; n < DROOP_GAP; n++) begin
+      step();
+      check_outputs();
+      idle_inputs();
+      if (n == 0) begin
+        itot_valid = 1'b1;
+        itot       = itot_t'(current);
+      end
+      if (n == DROOP_SAMPLE_AT) begin
+        err_valid   = 1'b1;
+        err_raw     = '0;
+        err_filt    = '0;
+        next_sample = cycle + DROOP_GAP;
+      end
+      end_cycle();
+    end
+    seen = longint'(droop);
+  endtask
+
+  task automatic droop_check(string what, longint current, output longint expected);
+    longint seen;
+    expected = bench_filter(current, cfg.ll_en, int'(cfg.ll_k));
+    droop_update(current, seen);
+    check($sformatf("droop filter, %s, k %0d", what, cfg.ll_k), seen, expected);
+  endtask
+
+  // Runs until the bench filter has reached x and then a few updates more
+  task automatic droop_settle(string what, longint current, int limit, output int updates);
+    longint expected;
+    int     extra = 0;
+    updates = 0;
+    while (updates < limit && extra < 4) begin
+      droop_check(what, current, expected);
+      updates++;
+      if (bench_ifl() == (cfg.ll_en ? current : 0)) extra++;
+    end
+    check($sformatf("droop filter, %s: DC gain one, k %0d", what, cfg.ll_k), expected,
+          bench_droop_of(cfg.ll_en ? current : 0, longint'(cfg.rll)));
+  endtask
+
+  task automatic droop_filter();
+    longint expected;
+    longint current;
+    int     updates;
+
+    // quiet loop, rail off
+    for (int n = 0; n < 40; n++) begin
+      step();
+      check_outputs();
+      idle_inputs();
+      rail_run = 1'b0;
+      end_cycle();
+    end
+    next_sample = cycle + 1000;
+
+    // k = 0 passes the current through, whatever the state held
+    cfg.ll_k = '0;
+    for (int n = 0; n < 60; n++) begin
+      cfg.rll   = chance(20) ? 16'(range(30000, 65535)) : 16'(range(0, 3000));
+      cfg.ll_en = chance(85);
+      current   = chance(15) ? longint'(range(-524288, 524287)) : longint'(range(-2000, 20000));
+      droop_check("pass-through", current, expected);
+      check("droop filter, k 0 equals the unfiltered droop", expected, cfg.ll_en ? bench_droop_of(
+            current, longint'(cfg.rll)) : 0);
+    end
+
+    // RLL 512 makes the droop equal to the filtered current
+    cfg.rll   = 16'd512;
+    cfg.ll_en = 1'b1;
+    droop_check("start at zero", 0, expected);
+
+    // step up to 240 A at k = 2 and k = 6
+    cfg.ll_k = 4'd2;
+    droop_settle("step up to 240 A", 15360, 400, updates);
+    $display("droop filter: k 2 settles on a 240 A step in %0d updates", updates);
+    cfg.ll_k = 4'd0;
+    droop_check("reload at zero", 0, expected);
+    cfg.ll_k = 4'd6;
+    droop_settle("step up to 240 A", 15360, 3000, updates);
+    $display("droop filter: k 6 settles on a 240 A step in %0d updates", updates);
+
+    // step down approaches from above, with a k change on the way
+    cfg.ll_k = 4'd4;
+    for (int n = 0; n < 20; n++) droop_check("step down to 47 A", 3000, expected);
+    cfg.ll_k = 4'd1;
+    droop_settle("step down after a k change", 3000, 400, updates);
+
+    // one LSB up and down at the largest k
+    cfg.ll_k = 4'd10;
+    droop_settle("one LSB up", 3001, 4000, updates);
+    $display("droop filter: k 10 settles on a one-LSB rise in %0d updates", updates);
+    droop_settle("one LSB down", 3000, 4000, updates);
+
+    // load line off and on again move the droop with the time constant
+    cfg.ll_k  = 4'd3;
+    cfg.ll_en = 1'b0;
+    droop_settle("load line off", 8000, 600, updates);
+    cfg.ll_en = 1'b1;
+    droop_settle("load line on", 8000, 600, updates);
+
+    // negative current gives no droop, and the product saturates
+    cfg.ll_k = 4'd2;
+    droop_settle("negative current", -4000, 400, updates);
+    cfg.rll = 16'hFFFF;
+    droop_settle("droop saturated", 400000, 400, updates);
+
+    cfg.ll_k  = '0;
+    cfg.ll_en = 1'b0;
+    droop_check("back to zero", 0, expected);
+    next_sample = cycle + 30;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1346,6 +1648,9 @@ module tb_comp;
     twin_run(TWIN_UPDATES);
     settle_run();
     bank_pairs();
+    identical_banks();
+    low_hold();
+    droop_filter();
 
     repeat (SETTLE + 2) begin
       step();
