@@ -57,6 +57,39 @@ static void test_sense(void)
   check("droop cap", ref_droop(524287, 65535, 1), 131071);
   check("droop half up", ref_droop(1, 256, 1), 1);
   check("droop below half", ref_droop(1, 255, 1), 0);
+
+  // Droop filter: k = 0 passes the current, k = 2 moves a quarter of the way
+  {
+    int64_t xf = 0, d;
+    int     n, settled = -1;
+
+    check("filter k0", ref_droop_filter(&xf, 6400, 1024, 1), 12800);
+    check("filter k0 state", xf, 6400 << 11);
+    xf = 0;
+    check("filter k2 first", ref_droop_filter(&xf, 6400, (2 << 16) | 1024, 1), 3200);
+    check("filter k2 state", xf, 1600 << 11);
+    check("filter k2 second", ref_droop_filter(&xf, 6400, (2 << 16) | 1024, 1), 5600);
+    check("filter k2 off input decays", ref_droop_filter(&xf, 6400, (2 << 16) | 1024, 0), 4200);
+
+    // from below the state stops short of x << 11 by less than half an LSB of
+    // ifl, so a held current gives the unfiltered droop exactly
+    xf = 0;
+    for (n = 0; n < 20000; n++) {
+      d = ref_droop_filter(&xf, 12345, (10 << 16) | 205, 1);
+      if (settled < 0 && d == ref_droop(12345, 205, 1)) settled = n;
+    }
+    check("filter k10 reaches the unfiltered droop", d, ref_droop(12345, 205, 1));
+    check("filter k10 state short of the input", (12345 << 11) - xf < 1024, 1);
+    check("filter k10 settles", settled > 0, 1);
+
+    // from above it reaches x << 11 exactly
+    for (n = 0; n < 40000; n++) ref_droop_filter(&xf, 100, (10 << 16) | 205, 1);
+    check("filter k10 from above exact", xf, 100 << 11);
+    xf = 5 << 11;
+    check("filter negative current", ref_droop_filter(&xf, -6400, 1024, 1), 0);
+    xf = 0;
+    check("filter cap", ref_droop_filter(&xf, 524287, 65535, 1), 131071);
+  }
 }
 
 // =============================================================================
@@ -143,15 +176,16 @@ static void test_dpwm(void)
   check("on 1/16 acc", acc, 32768);
   check("on carry", ref_oncount(4096, 360, 32768, 11, 18, 0, &acc, &skipped), 23);
   check("on carry acc", acc, 0);
-  check("on min", ref_oncount(1000, 360, 0, 11, 18, 0, &acc, &skipped), 11);
-  check("on min not skipped", skipped, 0);
-  check("on min acc", acc, 32320);
+  check("on short, empty carry", ref_oncount(1000, 360, 0, 11, 18, 0, &acc, &skipped), 0);
+  check("on short skipped in forced conduction", skipped, 1);
+  check("on short acc", acc, 32320);
   ref_oncount(1000, 360, 0, 11, 18, 1, &acc, &skipped);
   check("on skip", skipped, 1);
   check("on skip acc", acc, 32320);
   check("on max", ref_oncount(65535, 360, 0, 11, 18, 0, &acc, &skipped), 342);
   check("on max acc", acc, 65176);
-  check("on negative", ref_oncount(-5, 360, 0, 11, 18, 0, &acc, &skipped), 11);
+  check("on negative", ref_oncount(-5, 360, 0, 11, 18, 0, &acc, &skipped), 0);
+  check("on negative skipped", skipped, 1);
 }
 
 // Short-pulse carry at P = 360, MIN_ON 11, MIN_OFF 18. dp 1000 gives
@@ -160,47 +194,81 @@ static void test_dpwm_carry(void)
 {
   ref_pulse_t r;
 
-  r = ref_pulse(1000, 360, 0, 0, 11, 18, 1, 0, 0, 0);
+  r = ref_pulse(1000, 360, 0, 0, 0, 11, 18, 0, 0, 0);
   check("collect row", r.row, REF_ROW_COLLECT);
   check("collect skipped", r.skipped, 1);
   check("collect carry", r.carry, 5);
   check("collect acc", r.acc, 32320);
-  r = ref_pulse(1000, 360, r.acc, r.carry, 11, 18, 1, 0, 0, 0);
+  r = ref_pulse(1000, 360, 0, r.acc, r.carry, 11, 18, 0, 0, 0);
   check("collect again", r.carry, 10);
   check("collect again acc", r.acc, 64640);
-  r = ref_pulse(1000, 360, r.acc, r.carry, 11, 18, 1, 0, 0, 0);
+  r = ref_pulse(1000, 360, 0, r.acc, r.carry, 11, 18, 0, 0, 0);
   check("carried row", r.row, REF_ROW_CARRIED);
   check("carried pulse is MIN_ON", r.on, 11);
   check("carried remainder", r.carry, 5);
   check("carried dither acc", r.acc, 31424);
 
-  r = ref_pulse(4096, 360, 0, 7, 11, 18, 1, 0, 0, 0);
+  r = ref_pulse(4096, 360, 0, 0, 7, 11, 18, 0, 0, 0);
   check("full row", r.row, REF_ROW_FULL);
   check("full pulse", r.on, 22);
   check("full keeps carry", r.carry, 7);
 
-  r = ref_pulse(4096, 360, 0, 9, 11, 18, 1, 0, 0, 1);
+  r = ref_pulse(4096, 360, 0, 0, 9, 11, 18, 0, 0, 1);
   check("output rule row", r.row, REF_ROW_OUTPUT);
   check("output rule skips a full pulse", r.skipped, 1);
   check("output rule clears carry", r.carry, 0);
   check("output rule advances acc", r.acc, 32768);
-  r = ref_pulse(1000, 360, 0, 9, 11, 18, 1, 0, 0, 1);
+  r = ref_pulse(1000, 360, 0, 0, 9, 11, 18, 0, 0, 1);
   check("output rule over a due carry", r.skipped, 1);
 
-  r = ref_pulse(4096, 360, 0, 9, 11, 18, 1, 1, 0, 1);
+  r = ref_pulse(4096, 360, 0, 0, 9, 11, 18, 1, 0, 1);
   check("hold first", r.row, REF_ROW_OC_HOLD);
   check("hold keeps carry", r.carry, 9);
-  r = ref_pulse(4096, 360, 0, 9, 11, 18, 1, 0, 1, 1);
+  r = ref_pulse(4096, 360, 0, 0, 9, 11, 18, 0, 1, 1);
   check("open skip before output rule", r.row, REF_ROW_OPEN_SKIP);
   check("open skip keeps carry", r.carry, 9);
 
-  r = ref_pulse(1000, 360, 0, 9, 11, 18, 0, 0, 0, 0);
-  check("raised row", r.row, REF_ROW_RAISED);
-  check("raised pulse", r.on, 11);
-  check("raised clears carry", r.carry, 0);
+  // The rows hold in forced conduction too: 1000 x 360 is 5 counts, carried
+  // with 9 to one MIN_ON pulse and 3 left; nothing raises a short on-count
+  r = ref_pulse(1000, 360, 0, 0, 9, 11, 18, 0, 0, 0);
+  check("carry row in any mode", r.row, REF_ROW_CARRIED);
+  check("carry pulse in any mode", r.on, 11);
+  check("carry remainder in any mode", r.carry, 3);
+  r = ref_pulse(1000, 360, 0, 0, 0, 11, 18, 0, 0, 0);
+  check("short on-count not raised", r.skipped, 1);
 
-  r = ref_pulse(1000, 360, 0, 9, 11, 352, 1, 0, 0, 0);
+  // Ramp step added to the product: 4096 x 360 = 22.5 counts, + 3 counts
+  r = ref_pulse(4096, 360, 196608, 0, 0, 11, 18, 0, 0, 0);
+  check("step adds counts", r.on, 25);
+  check("step keeps the fraction", r.acc, 32768);
+  r = ref_pulse(4096, 360, -196608, 0, 0, 11, 18, 0, 0, 0);
+  check("step removes counts", r.on, 19);
+  r = ref_pulse(100, 360, -100000, 0, 4, 11, 18, 0, 0, 0);
+  check("step cut at zero, row", r.row, REF_ROW_COLLECT);
+  check("step cut at zero, carry", r.carry, 4);
+  check("step cut at zero, acc", r.acc, 0);
+
+  r = ref_pulse(1000, 360, 0, 0, 9, 11, 352, 0, 0, 0);
   check("carried pulse limited by MIN_OFF", r.on, 8);
+
+  // Ramp steps at 120 A over 8 phases: q = 15 A (960), R_OUT = 384 q (1/8 of
+  // the share at 3 counts per ampere), R_IN = (3511 q + 4) >> 3 (1/7 of it)
+  {
+    ref_ramp_t m = ref_ramp_steps(7680, 8);
+    check("ramp share", m.q, 960);
+    check("ramp out step", m.r_out, 368640);
+    check("ramp in step", m.r_in, 421320);
+    m = ref_ramp_steps(7680, 0);
+    check("ramp no phase", m.q + m.r_out + m.r_in, 0);
+    m = ref_ramp_steps(-64, 4);
+    check("ramp negative current", m.q, 0);
+    m = ref_ramp_steps(524287, 1);
+    check("ramp out step limit", m.r_out, 4194303);
+    check("ramp in step limit", m.r_in, 4194303);
+    check("ramp ON step, one out over 7", ref_ramp_on(1, 368640, 0, 421320, 7), 52661);
+    check("ramp ON step, one out two in over 6", ref_ramp_on(1, 368640, 2, 421320, 6), -79002);
+    check("ramp ON step, no ON phase", ref_ramp_on(1, 368640, 0, 0, 0), 0);
+  }
 
   check("rule with every phase in DCM",
         ref_output_rule(1, REF_LOOP_CLOSED, 1, 0, 0x0F, 0x0F), 1);
@@ -229,7 +297,7 @@ static void test_dpwm_carry_sweep(void)
     carry  = 0;
     charge = 0.0;
     for (n = 0; n < 1000; n++) {
-      r     = ref_pulse(dp, 360, acc, carry, 11, 18, 1, 0, 0, 0);
+      r     = ref_pulse(dp, 360, 0, acc, carry, 11, 18, 0, 0, 0);
       acc   = r.acc;
       carry = r.carry;
       if (!r.skipped) {
@@ -242,6 +310,27 @@ static void test_dpwm_carry_sweep(void)
   }
   check("sweep charge never falls", falls, 0);
   check("sweep no pulse below MIN_ON", pulses_below, 0);
+
+  // The on-counts delivered over 1000 periods equal the commanded counts to
+  // within the carry left over (below MIN_ON) and one dither count, down to a
+  // duty of zero, so no floor sits under the duty
+  {
+    int64_t delivered, commanded, off_by = 0;
+    for (dp = 0; dp <= 4000; dp += 8) {
+      acc       = 0;
+      carry     = 0;
+      delivered = 0;
+      for (n = 0; n < 1000; n++) {
+        r     = ref_pulse(dp, 360, 0, acc, carry, 11, 18, 0, 0, 0);
+        acc   = r.acc;
+        carry = r.carry;
+        if (!r.skipped) delivered += r.on;
+      }
+      commanded = (dp * 360 * 1000) >> 16;
+      if (delivered + carry < commanded || delivered + carry > commanded + 1) off_by++;
+    }
+    check("sweep delivered counts equal the commanded counts", off_by, 0);
+  }
 }
 
 // =============================================================================
@@ -1422,8 +1511,9 @@ static void test_comp_banks(void)
   ref_coef_t kgh = {0, 8192, 0, 0, 0, 0, 16384};
 
   // e = 100 with bank 0: P = rnd(4096 * 100, 4) = 25600, I = 409600,
-  // u = (409600 + 409600) / 4096 = 200; bank 1 gives Pdc = rnd(8192 * 100, 4)
-  // = 51200 and Ir = (200 << 12) - (51200 << 4) = 0
+  // u = (409600 + 409600) / 4096 = 200. Bank 1: gd = 4096, d = 25600, so
+  // P[n] = 51200, P[n-1] = 0 + 25600 and I = 409600 - (25600 << 4) = 0; the
+  // e history stays
   comp_start(&c, 0x4000, 64);
   ref_comp_commit(&c, 0, 0, &k0);
   ref_comp_commit(&c, 0, 1, &k1);
@@ -1434,40 +1524,44 @@ static void test_comp_banks(void)
   ref_comp_sample(&c, 24, -2, -100, 1, 0);
   check("bank old u", get(&c, "u"), 200);
   check("bank old I", get(&c, "i36"), 409600);
-  check("bank reinit", get(&c, "reinit"), 1);
+  check("bank shift", get(&c, "shift"), 1);
+  check("bank no reinit", get(&c, "reinit"), 0);
   check("bank active", get(&c, "bank"), 1);
-  check("bank reinit I", get(&c, "state_i"), 0);
-  check("bank reinit P", get(&c, "state_p1"), 51200);
-  check("bank reinit P2", get(&c, "state_p2"), 51200);
-  check("bank reinit e", get(&c, "state_e2"), 100);
+  check("bank shift I", get(&c, "state_i"), 0);
+  check("bank shift P", get(&c, "state_p1"), 51200);
+  check("bank shift P[n-1]", get(&c, "state_p2"), 25600);
+  check("bank e[n] kept", get(&c, "state_e1"), 100);
+  check("bank e[n-1] kept", get(&c, "state_e2"), 0);
   ref_comp_duty(&c, 40);
   ref_comp_sample(&c, 48, -2, -100, 1, 0);
   check("bank steady P", get(&c, "p"), 51200);
   check("bank steady u", get(&c, "u"), 200);
 
-  // g = 0: Ir = 819200 above I[n] = 409600; a high update keeps I and P takes
-  // the rest, (819200 - 409600) >> 4
+  // g = 0: d = -25600 would raise I, and the update is high, so nothing moves
   comp_start(&c, 4000, 64);
   ref_comp_commit(&c, 0, 0, &k0);
   ref_comp_commit(&c, 0, 1, &kg0);
   comp_force(&c, REF_LOOP_CLOSED, 0);
   ref_comp_bank(&c, 1, 1);
   ref_comp_sample(&c, 24, -2, -100, 1, 0);
-  check("high reinit duty", get(&c, "duty"), 4000);
-  check("high reinit I", get(&c, "state_i"), 409600);
-  check("high reinit P", get(&c, "state_p1"), 25600);
+  check("high duty", get(&c, "duty"), 4000);
+  check("high no shift", get(&c, "shift"), 0);
+  check("high I", get(&c, "state_i"), 409600);
+  check("high P", get(&c, "state_p1"), 25600);
+  check("high bank", get(&c, "bank"), 1);
 
-  // the same without the clamp: I' = Ir and P = Pdc = 0
+  // the same without the clamp: P 0 and -25600, I = 409600 + 409600
   comp_start(&c, 0x4000, 64);
   ref_comp_commit(&c, 0, 0, &k0);
   ref_comp_commit(&c, 0, 1, &kg0);
   comp_force(&c, REF_LOOP_CLOSED, 0);
   ref_comp_bank(&c, 1, 1);
   ref_comp_sample(&c, 24, -2, -100, 1, 0);
-  check("free reinit I", get(&c, "state_i"), 819200);
-  check("free reinit P", get(&c, "state_p1"), 0);
+  check("free shift I", get(&c, "state_i"), 819200);
+  check("free shift P", get(&c, "state_p1"), 0);
+  check("free shift P[n-1]", get(&c, "state_p2"), -25600);
 
-  // g = 16384: Ir = 819200 - (102400 << 4) below I[n]; a low update keeps I
+  // g = 16384: d = 76800 would lower I, and the update is low
   comp_start(&c, 0x4000, 64);
   c.cfg.duty_min = 5000;
   ref_comp_commit(&c, 0, 0, &k0);
@@ -1475,22 +1569,44 @@ static void test_comp_banks(void)
   comp_force(&c, REF_LOOP_CLOSED, 0);
   ref_comp_bank(&c, 1, 1);
   ref_comp_sample(&c, 24, -2, -100, 1, 0);
-  check("low reinit duty", get(&c, "duty"), 5000);
-  check("low reinit I", get(&c, "state_i"), 409600);
-  check("low reinit P", get(&c, "state_p1"), 25600);
+  check("low duty", get(&c, "duty"), 5000);
+  check("low no shift", get(&c, "shift"), 0);
+  check("low I", get(&c, "state_i"), 409600);
+  check("low P", get(&c, "state_p1"), 25600);
 
-  // T: the increment is frozen, u = 100, Ir = 409600 limited to I[n] = 0
+  // the same g = 16384 with no clamp lowers I: 409600 - (76800 << 4)
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k0);
+  ref_comp_commit(&c, 0, 1, &kgh);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  ref_comp_bank(&c, 1, 1);
+  ref_comp_sample(&c, 24, -2, -100, 1, 0);
+  check("down shift I", get(&c, "state_i"), 409600 - 76800 * 16);
+  check("down shift P", get(&c, "state_p1"), 25600 + 76800);
+
+  // T: the increment is frozen (u = 100) and d = -25600 would raise I
   comp_start(&c, 0x4000, 64);
   ref_comp_commit(&c, 0, 0, &k0);
   ref_comp_commit(&c, 0, 1, &kg0);
   comp_force(&c, REF_LOOP_CLOSED, 0);
   ref_comp_bank(&c, 1, 1);
   ref_comp_sample(&c, 24, -2, -100, 1, 1);
-  check("trunc reinit u", get(&c, "u"), 100);
-  check("trunc reinit I", get(&c, "state_i"), 0);
-  check("trunc reinit P", get(&c, "state_p1"), 25600);
+  check("trunc u", get(&c, "u"), 100);
+  check("trunc no shift", get(&c, "shift"), 0);
+  check("trunc I", get(&c, "state_i"), 0);
+  check("trunc P", get(&c, "state_p1"), 25600);
 
-  // fast path: Ir = 409600 - (102400 << 4) would be below I[n] = 0, fast keeps I
+  // T does not hold a shift that lowers I: g = 16384, d = 76800
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k0);
+  ref_comp_commit(&c, 0, 1, &kgh);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  ref_comp_bank(&c, 1, 1);
+  ref_comp_sample(&c, 24, -2, -100, 1, 1);
+  check("trunc down shift", get(&c, "shift"), 1);
+  check("trunc down I", get(&c, "state_i"), -76800 * 16);
+
+  // fast path active after the update: nothing moves
   comp_start(&c, 0x4000, 64);
   c.cfg.fp_entry = 50;
   ref_comp_commit(&c, 0, 0, &k0);
@@ -1498,27 +1614,49 @@ static void test_comp_banks(void)
   comp_force(&c, REF_LOOP_CLOSED, 0);
   ref_comp_bank(&c, 1, 1);
   ref_comp_sample(&c, 24, -2, -100, 1, 0);
-  check("fast reinit fast", get(&c, "fast"), 1);
-  check("fast reinit I", get(&c, "state_i"), 0);
-  check("fast reinit P", get(&c, "state_p1"), 25600);
+  check("fast fast", get(&c, "fast"), 1);
+  check("fast no shift", get(&c, "shift"), 0);
+  check("fast I", get(&c, "state_i"), 0);
+  check("fast P", get(&c, "state_p1"), 25600);
 
-  // a commit to the active bank re-initializes, one to another bank only writes
+  // P[n] + d outside s32: nothing moves
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k0);
+  ref_comp_commit(&c, 0, 1, &kgh);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  c.p1 = 2147483647 - 25600 - 1000;
+  c.p2 = 0;
+  ref_comp_bank(&c, 1, 1);
+  ref_comp_sample(&c, 24, -2, -100, 1, 0);
+  check("s32 limit no shift", get(&c, "shift"), 0);
+
+  // a commit to the active bank shifts by the change of g, one to another bank
+  // only writes
   comp_start(&c, 0x4000, 64);
   ref_comp_commit(&c, 0, 0, &k0);
   comp_force(&c, REF_LOOP_CLOSED, 0);
   ref_comp_commit(&c, 1, 2, &k1);
   ref_comp_sample(&c, 24, -2, -100, 1, 0);
-  check("other bank no reinit", get(&c, "reinit"), 0);
+  check("other bank no shift", get(&c, "shift"), 0);
   check("other bank written", c.bank[2].g, 8192);
   ref_comp_duty(&c, 40);
   ref_comp_commit(&c, 41, 0, &kg0);
   ref_comp_commit(&c, 42, 0, &k1);
   check("second commit ignored", c.commit_coef.g, 0);
   ref_comp_sample(&c, 48, -2, -100, 1, 0);
-  check("active bank reinit", get(&c, "reinit"), 1);
+  check("active bank shift", get(&c, "shift"), 1);
   check("active bank committed", c.bank[0].g, 0);
+  check("active bank I", get(&c, "state_i"), 819200 + 409600);
+  check("active bank P", get(&c, "state_p1"), 0);
+  check("active bank P[n-1]", get(&c, "state_p2"), 0);
 
-  // bank change and commit at one boundary: the committed bank 3 after it
+  // the same coefficients committed again move nothing
+  ref_comp_duty(&c, 60);
+  ref_comp_commit(&c, 61, 0, &kg0);
+  ref_comp_sample(&c, 72, -2, -100, 1, 0);
+  check("same g no shift", get(&c, "shift"), 0);
+
+  // bank change and commit at one boundary: one shift to the committed g
   comp_start(&c, 0x4000, 64);
   ref_comp_commit(&c, 0, 0, &k0);
   comp_force(&c, REF_LOOP_CLOSED, 0);
@@ -1527,6 +1665,63 @@ static void test_comp_banks(void)
   ref_comp_sample(&c, 24, -2, -100, 1, 0);
   check("joint boundary bank", get(&c, "bank"), 3);
   check("joint boundary P", get(&c, "state_p1"), 51200);
+  check("joint boundary I", get(&c, "state_i"), 0);
+}
+
+// u sequence of a closed run with an error step, and a bank change requested
+// before update change_at (none when negative)
+#define BANK_RUN 40
+static void bank_run(const ref_coef_t *from, const ref_coef_t *to, int change_at,
+                     int64_t step_at, int64_t err, int64_t *u)
+{
+  ref_comp_t c;
+  int        n;
+  int64_t    t = 24;
+
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, from);
+  ref_comp_commit(&c, 0, 1, to);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  for (n = 0; n < BANK_RUN; n++) {
+    if (n == change_at) ref_comp_bank(&c, t - 2, 1);
+    ref_comp_sample(&c, t, 0, n >= step_at ? -err : 0, 1, 0);
+    u[n] = get(&c, "u");
+    ref_comp_duty(&c, t + 18);
+    t += 36;
+  }
+}
+
+// A bank change keeps the transient part of P. With a lead of b0 = 3g,
+// b1 = -2g and e stepping by 1280, a change at any offset 0 to 10 updates
+// after the step to a bank of the same g gives the no-change u sequence bit
+// for bit. So does a change to a bank of twice the g and twice the lead,
+// because P of the old bank is at its DC part gE from the update after the
+// step on, so u only moves between P and I, and every term is exact. Setting
+// P to g x e at the change instead would freeze the lead into I. With a pole
+// at 0.5 a change at a steady e keeps u within 1 LSB of the no-change run.
+static void test_comp_bank_shift_sequence(void)
+{
+  ref_coef_t lead  = {64, 12288, -8192, 0, 0, 0, 4096};
+  ref_coef_t lead2 = {64, 24576, -16384, 0, 0, 0, 8192};
+  ref_coef_t pole  = {64, 2048, 0, 0, -2097152, 0, 4096};
+  ref_coef_t pole2 = {64, 4096, 0, 0, -2097152, 0, 8192};
+  int64_t    base[BANK_RUN], run[BANK_RUN];
+  int        offset, n, same = 0, doubled = 0, near = 0;
+
+  bank_run(&lead, &lead, -1, 5, 1280, base);
+  for (offset = 0; offset <= 10; offset++) {
+    bank_run(&lead, &lead, 5 + offset, 5, 1280, run);
+    for (n = 0; n < BANK_RUN; n++) same += run[n] != base[n];
+    bank_run(&lead, &lead2, 5 + offset, 5, 1280, run);
+    for (n = 0; n < BANK_RUN; n++) doubled += run[n] != base[n];
+  }
+  check("bank change to the same g, u sequence bit for bit", same, 0);
+  check("bank change to twice the g and lead, u sequence bit for bit", doubled, 0);
+
+  bank_run(&pole, &pole, -1, 2, 1280, base);
+  bank_run(&pole, &pole2, 20, 2, 1280, run);
+  for (n = 0; n < BANK_RUN; n++) near += run[n] - base[n] > 1 || base[n] - run[n] > 1;
+  check("bank change at a steady e, u within 1 LSB", near, 0);
 }
 
 static void test_comp_bank_soft_start(void)
@@ -1590,7 +1785,9 @@ static void test_comp_bank_soft_start(void)
   check("last update request waits", get(&c, "bank_pending"), 1);
   ref_comp_duty(&c, 40);
   ref_comp_sample(&c, 48, 0, -100, 1, 0);
-  check("first closed reinit", get(&c, "reinit"), 1);
+  check("first closed no reinit", get(&c, "reinit"), 0);
+  check("first closed same g no shift", get(&c, "shift"), 0);
+  check("first closed request applied", get(&c, "bank_pending"), 0);
   check("first closed P", get(&c, "state_p1"), 25600);
 }
 
@@ -1705,6 +1902,101 @@ static void test_plant(void)
   check("unknown name refused", plant_set(&p, "nonsense", 1.0), 0);
 }
 
+// =============================================================================
+// Release overshoot of the plant
+// =============================================================================
+
+// Eight phases hold the load at a fixed, dithered duty, and every period that
+// starts later than delay cycles after the release edge fires floor_count
+// counts instead. The peak of Vout above Vref over the next 100 us is
+// returned in volts.
+static double plant_release_peak(int period, double vin, double from, double to,
+                                 double setpoint, int floor_count, int delay)
+{
+  const int phases = 8, settle_cycles = 360 * 600, watch_cycles = 360 * 100;
+  plant_t   p;
+  double    duty, acc[8], peak = -1.0;
+  int       k, n, on[8], offset[8], pwm, count = 0;
+  int64_t   release_at = -1;
+
+  plant_init(&p, 3);
+  plant_set(&p, "verr_noise", 0);
+  plant_set(&p, "vin_noise", 0);
+  plant_set(&p, "imon_noise", 0);
+  plant_set(&p, "vin", vin);
+  for (n = 0; n < 3700; n++) plant_step(&p, 0, 0xFF);
+  plant_set(&p, "vc", setpoint);
+  for (k = 0; k < phases; k++) {
+    p.il[k]   = from / phases;
+    acc[k]    = 0.0;
+    on[k]     = 0;
+    offset[k] = (int)ref_slot_offset(k, period, phases);
+  }
+  p.iload        = from;
+  p.iload_target = from;
+  plant_set(&p, "slew", 1.0);
+  duty = (setpoint + from / phases * p.dcr[0]) / vin;
+
+  for (n = 0; n < settle_cycles + watch_cycles; n++) {
+    if (n == settle_cycles) {
+      release_at     = n;
+      p.iload_target = to;
+    }
+    pwm = 0;
+    for (k = 0; k < phases; k++) {
+      if (count == offset[k]) {
+        if (release_at >= 0 && n - release_at >= delay) {
+          on[k] = floor_count;
+        } else {
+          acc[k] += duty * period;
+          on[k] = (int)floor(acc[k]);
+          acc[k] -= on[k];
+        }
+      }
+      pwm |= ((((count - offset[k] + period) % period) < on[k]) ? 2 : 1) << (2 * k);
+    }
+    plant_step(&p, pwm, 0xFF);
+    if (release_at >= 0 && p.vout - 0.75 > peak) peak = p.vout - 0.75;
+    count = (count + 1) % period;
+  }
+  return peak;
+}
+
+// With the carry in forced conduction the duty can reach zero, so every phase
+// stays LOW once the loop has cut its on-counts. The peak with every phase LOW
+// from 0.2 us after the edge (sample interval, duty latency and on-count lead)
+// must lie below the reset OV threshold (100 mV), which the release tests keep.
+// The MIN_ON columns of the earlier floor are printed beside it.
+static void test_plant_release(void)
+{
+  static const struct {
+    int    period;
+    int    ll;
+    double to;
+  } cases[] = {
+    {900, 0, 120.0}, {900, 0, 40.0}, {900, 1, 120.0}, {900, 1, 40.0},
+    {360, 0, 120.0}, {360, 0, 40.0}, {360, 1, 120.0}, {360, 1, 40.0},
+  };
+  const double vin = 13.2, from = 240.0, rll = 205.0 / 1024.0 * 1e-3, ov = 0.100;
+  const int    min_on = 11, delay = 72;
+  size_t       n;
+
+  for (n = 0; n < sizeof(cases) / sizeof(cases[0]); n++) {
+    double sp = 0.75 - (cases[n].ll ? rll * from : 0.0);
+    double low_now   = plant_release_peak(cases[n].period, vin, from, cases[n].to, sp, 0, 0);
+    double low_late  = plant_release_peak(cases[n].period, vin, from, cases[n].to, sp, 0, delay);
+    double floor_now = plant_release_peak(cases[n].period, vin, from, cases[n].to, sp, min_on, 0);
+    double floor_late =
+        plant_release_peak(cases[n].period, vin, from, cases[n].to, sp, min_on, delay);
+    printf("figure: plant release P %d LL %d 240 to %.0f A: peak over Vref, all LOW %.1f mV, "
+           "all LOW after 0.2 us %.1f mV, MIN_ON floor %.1f mV, MIN_ON after 0.2 us %.1f mV\n",
+           cases[n].period, cases[n].ll, cases[n].to, low_now * 1e3, low_late * 1e3,
+           floor_now * 1e3, floor_late * 1e3);
+    check("release peak, all LOW after 0.2 us, below the reset OV threshold", low_late < ov, 1);
+    check("release peak, LOW at once not above LOW after 0.2 us", low_now <= low_late, 1);
+  }
+}
+
 int main(void)
 {
   test_sense();
@@ -1729,9 +2021,11 @@ int main(void)
   test_comp_rv();
   test_comp_rail_stop();
   test_comp_banks();
+  test_comp_bank_shift_sequence();
   test_comp_bank_soft_start();
   test_comp_twin();
   test_plant();
+  test_plant_release();
   printf("%ld passed, %ld failed\n", passed, failed);
   return failed != 0;
 }
