@@ -234,3 +234,35 @@ PC6    The plan promised the first blocked cycle within 512 / L     low       Th
        order can straddle aligned blocks, so cluster 1 at L = 37              level-256 latency of three edges is unchanged
        to 45 waits up to 14 cycles where 512 / L is 11.4 to 13.8
 =====  ===========================================================  ========  ===========================================================  ==================================
+
+6 Droop Filter and Bank Shift
+=============================
+
+The load-line droop filter and the bank change that shifts only the DC part
+of P were specified after release 1.1 and reviewed by one reviewer with no
+part in them, who read the requirements and the revised sections of the
+Block Specification and the Interface Specification. The findings are listed
+below.
+
+=====  ===========================================================  ========  ===========================================================  ==================================
+No.    Failing case                                                 Severity  Fix                                                          Covered by
+=====  ===========================================================  ========  ===========================================================  ==================================
+DB1    At 0.2 mOhm the recommended LL_K of 6 at 400 kHz and 7 at 1  medium    The bound sums the sampled excursion, 2^k >= RLL x S / 1     ``top_fp_release_*_ll1_k7_*``,
+       MHz moved the droop by 1.21 mV and 1.15 mV for one fast-               mV, which needs 195 us at 400 kHz and 150 us at 1 MHz, and   ``top_fp_release_*_ll1_k8_*``,
+       path pulse, past the 1 mV of the settle band, because the              the recommended LL_K is 7 at 400 kHz and 8 at 1 MHz          ``comp``
+       bound counted the pulse by its charge while the filter sees
+       it as samples, the first at the full 270 A
+DB2    A shadow write after COEF_COMMIT and before the boundary     medium    A commit takes all seven shadow values in the cycle of its   ``comp``
+       left open whether the committed bank, and the g of the                 write, and later shadow writes change only the shadow set
+       shift, took the shadow set of the commit or of the boundary
+DB3    A BANK_MAP write that changes the bank of the present count  medium    The phase manager raises a bank change for it, as for a      Phase-manager assertion
+       had no stated rule, so the coefficients could change mid-              count change, and the shift follows at the boundary          ``a_bank_change`` in every
+       update with no shift                                                                                                                top-level run. No directed test
+                                                                                                                                           writes BANK_MAP while closed
+DB4    A bank change during the hand-over update could leave P at   low       Only closed updates read the coefficients, and the hand-     ``comp``
+       the old bank's DC part under the new bank                              over preset sets P and both histories to zero, so no DC
+                                                                              part remains to shift
+DB5    DUTY_MIN above DUTY_MAX makes an update both high and low,   low       None. The clamp order (DUTY_MAX wins) and both flags are     ``comp``
+       and the clamp order was not in the reviewed text                       defined bit for bit, and the shift is then withheld in both
+                                                                              directions
+=====  ===========================================================  ========  ===========================================================  ==================================
