@@ -395,7 +395,7 @@ module tb_comp;
     mrm_ref_comp_rail(cycle, int'(rail_run));
     mrm_ref_comp_ff(cycle, int'(ff_valid), int'(ff), int'(ff_stale));
     if (itot_valid) begin
-      mrm_ref_comp_itot(cycle, int'(itot), int'(cfg.rll), int'(cfg.ll_en));
+      mrm_ref_comp_itot(cycle, int'(itot), int'(cfg.rll), int'(cfg.ll_en), int'(cfg.ll_k));
       last_itot = cycle;
     end
     if (bank_change) mrm_ref_comp_bank(cycle, int'(bank));
@@ -1253,7 +1253,13 @@ module tb_comp;
 
     closed_start(0);
     check_true("low hold: designed ki is positive", u_dut.coef.ki > 0);
+
+    // the limit is written between clock edges, as every input of the bench
+    step();
+    check_outputs();
+    idle_inputs();
     cfg.duty_min = LOW_DUTY_MIN;
+    end_cycle();
     low_run(-640, LOW_UPDATES, integ_seen, duty_seen);
     moved = 0;
     for (int n = 2; n < integ_seen.size(); n++) begin
