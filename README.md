@@ -59,7 +59,8 @@ Both are SystemVerilog at one clock of 360 MHz in ASAP7.
 - Three-pole, two-zero compensator in parallel form with a full-precision
   saturating integrator, conditional integration on duty limits, the fast
   path and cycle-by-cycle current limit, four coefficient banks with a shadow
-  set and bumpless switching, optional load line.
+  set and bumpless switching that moves only the DC part of P, optional load
+  line whose droop current passes a first-order low-pass.
 - Soft start in three steps (open duty ramp, closed ramp of the loop's own
   target, done) with diode emulation, a pre-bias-safe hand-over preset and a
   soft-start timeout.
