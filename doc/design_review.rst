@@ -266,3 +266,35 @@ DB5    DUTY_MIN above DUTY_MAX makes an update both high and low,   low       No
        and the clamp order was not in the reviewed text                       defined bit for bit, and the shift is then withheld in both
                                                                               directions
 =====  ===========================================================  ========  ===========================================================  ==================================
+
+7 DPWM Carry and Phase Ramps
+============================
+
+The short-pulse carry in forced conduction and the ramp step that moves the
+current of a joining or leaving phase were specified after release 1.1 and
+reviewed by one reviewer with no part in them, who read the requirements and
+the revised sections of the Block Specification. The findings are listed
+below.
+
+=====  ===========================================================  ========  ===========================================================  ==================================
+No.    Failing case                                                 Severity  Fix                                                          Covered by
+=====  ===========================================================  ========  ===========================================================  ==================================
+DW1    A phase that joins starts at zero current with the whole     medium    The first period start of a phase in RAMP_IN after it        ``dpwm``, ``top_ramp_nobal_*``,
+       on-count, so its mean stays half a ripple above the linear             joined takes half of Dp x P, so its ripple starts centred    ``top_bank_switch_*``
+       ramp (17.6 A of ripple at 400 kHz) and ends past its share.            on zero. The target is stated for continuous conduction
+       At 400 kHz the target failed for every share below 50 A
+DW2    A phase that joins in slot 0 has its first on-count          low       A phase takes its own step whenever it is in the switching   ``dpwm``, ``top_ramp_nobal_*``
+       computed before the wrap, outside the switching set of the             set of the phase manager. Only the counts behind the step
+       master period, so it took six ramp steps instead of seven              of the ON phases use the master period's set
+DW3    The on-count inputs were bounded in age but not timed, so a  medium    A turn counter names the phase whose inputs are taken, and   ``dpwm``
+       model could take another duty than the design, and the                 a start in cycle s uses those of the latest turn at or
+       slot bias integrators, which are exact per cycle, would                before s - 4. Balance trims change 26 cycles after the
+       then differ for good                                                   sharing quotient
+DW4    A period held by the overcurrent hold seemed to release the  low       None. The DPWM already pulses the truncated flag for a       ``dpwm``, ``protect``
+       truncation freeze of the integrator                                    period skipped for overcurrent, and the Block
+                                                                              Specification now says so where the freeze is defined
+DW5    With DUTY_MAX above (P - MIN_OFF) / P the on-count limit     low       The Block Specification states the bound that the settings   Not covered by a test
+       binds without a high flag, and the integrator winds up                 must keep. No register check was added
+DW6    MIN_ON + MIN_OFF above the period gives pulses that break    low       The Block Specification states that the sum must not         Not covered by a test
+       the minimum on time or the on-count limit                              exceed the smallest period, and what happens if it does
+=====  ===========================================================  ========  ===========================================================  ==================================
