@@ -69,10 +69,13 @@ Both are SystemVerilog at one clock of 360 MHz in ASAP7.
 - 16-bit duty with first-order sigma-delta dither, minimum on and off times,
   pulse skipping with diode emulation, and a slot bias correction that gives
   every carrier slot the same mean duty.
-- Light-load pulse rules under diode emulation: a per-phase carry of short
-  on-counts that fires pulses of exactly the minimum on time, and an output
-  rule that skips pulses while every phase is in discontinuous conduction
-  and the output is above its target by SKIP_MARGIN.
+- A per-phase carry of short on-counts, with diode emulation on or off, that
+  fires pulses of exactly the minimum on time, so the delivered duty reaches
+  zero, and under emulation an output rule that skips pulses while every
+  phase is in discontinuous conduction and the output is above its target by
+  SKIP_MARGIN.
+- Phase current ramps over 8 periods on add and shed, with the balance loop
+  on or off, from an on-count step sized from the total current.
 - Load-step fast path with a level trigger and a slope trigger on the raw
   error, armed only once the error has settled, and per-phase current
   balance with calibrated IMON.
