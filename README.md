@@ -347,8 +347,7 @@ also list weaknesses that no failing test line shows.
 | Start-up with one and two phases | 23 of the 96 one- and two-phase starts miss a limit, after three revisions of the soft start and the light-load pulse rules (release 1.0: 36). With skipping off at 400 kHz the output is up to 13.3 mV from its target after diode emulation is released. One phase at 400 kHz and 30 A settles slowly, with mean errors down to -6.8 mV in the 200 us window, and five one-phase starts from 0 V do not settle in it. At 1 MHz from 0 V one phase still reaches 62.3 to 63.2 A in the open ramp, past the 60 A limit of the test, so the short-pulse carry did not remove this peak, and at 30 A with skipping on the overcurrent cause stops the rail. Two phases from 0 V, skipping off, 5 A, 10.8 V (start 4) settle to a mean error of 0.56 mV (`top_startup_1ph_*`, `top_startup_2ph_*`). |
 | Output-rule bias in skip mode | The output rule of diode emulation biases the regulated output in skip mode. At 8 phases, 400 kHz and 5 A per phase the ripple and the error ADC's noise read one code high on about a quarter of the samples, the rule skips those pulses, and the integrator makes them up with wider ones, so the mean sits 0.53 to 0.75 mV low over the 200 us window (`top_startup_8ph_0v0`, `top_startup_8ph_0v9`, which passed at release 1.0). At 0.5 A on two phases and 0.3 A on one, below the 5 A range of the static accuracy target, the rule holds the output near SKIP_MARGIN above target while the integrator winds down, and the output settles to +0.58 mV and +0.66 mV (`top_light_skip_1`, which passed at release 1.0, and `top_light_skip_2`). A SKIP_MARGIN of two codes removes the 8-phase bias but makes the light-load bias larger, and leaves the band below. A rule confined to the closed ramp was reviewed and not adopted (Design Review, LR5 and LR6). |
 | SKIP_MARGIN above one code | With SKIP_MARGIN above 64 the output can sit between one code and the margin above its target, where the output rule does not skip and the closed ramp, which ends only within one code, does not end. At no load soft start then holds until SS_TIMEOUT. This was seen with 128 in `top_random_4` and `top_edge_f_400khz`, which pass at the reset value of 64 (Block Specification, section 5.5). |
-| Fast path after a load release | The slope trigger no longer cycles after a release (`top_edge_e_1mhz` and `top_edge_c_400khz` pass), but the level trigger, which stays armed, still enters. At 1 MHz with the load line off the integrator winds down while the duty sits under the MIN_ON floor, the output comes back 20.1 to 20.6 mV low about 12 us after a 240 to 120 A release, the level trigger enters on that real undershoot, and its FP_MAX_ON pulse trips OV at 0.853 to 0.856 V (`top_edge_c_1mhz`, `top_fp_release_1mhz_ll0_*`, `top_fp_step_1mhz_ll0`). At 400 kHz the 240 to 40 A release rings and the level trigger enters 46 times, and the following step enters 8 to 11 samples late. With the load line on, the setpoint rises with the sensed current faster than the output after a release, the level trigger enters 37 to 47 times, and the step enters 20 to 32 samples late (`top_fp_release_*_ll1_*`). The fixes not yet built are a freeze of the integrator below the MIN_ON floor, a level trigger held off until the slope trigger re-arms after a release, and a slew-limited droop term. The release tests set OV_TH above the plant's own release overshoot (up to 147 mV at 1 MHz for 240 to 40 A, from the phases' MIN_ON floor), which the Test Plan derives. |
-| Phase current at a shed with the balance loop off | A phase in RAMP_OUT lowers only its weight in the sharing quotient. With the balance loop off its current does not ramp, and it collapses when the phase goes TRI (12.5 A per phase at 100 A on 8 phases in `top_bank_switch_2`), which the loop then has to absorb. The 8-period current ramp of the requirements holds only with the balance loop on. |
+| Fast path after a load release | Short on-counts are now carried in forced conduction, so the duty reaches zero and no 240 to 120 A release enters the fast path, and every 400 kHz release line with the load line off or at the recommended LL_K passes (`top_edge_c_1mhz`, `top_fp_step_1mhz_ll0`, `top_fp_release_400khz_ll0_*`, `top_fp_release_400khz_ll1_k7_*`). At 1 MHz and 800 kHz the 240 to 40 A release still rings. At 1 MHz with the load line off the output overshoots 83.4 mV, the integrator winds down while the duty stays between its limits, the phase current falls to -26.8 A against the 40 A load, the output comes back 20.5 mV low 11.9 us after the edge, and the level trigger enters 53 times, because each FP_MAX_ON pulse starts the ring again. The step that follows then enters 6 to 24 samples late on the level trigger (`top_fp_release_1mhz_*`, `top_fp_release_800khz_ll1_k7`). With the load line on and LL_K 0, below the smallest filter time constant, the 400 kHz 240 to 40 A release enters 50 times (`top_fp_release_400khz_ll1_*`). No OV trips, with OV_TH at its reset value. A fix would have to damp the compensator's response to the largest releases and is not built. |
 | Balance edge lines outside the revised range | Section 8.7 of the Block Specification now ends BAL_KP at 832, from the derived gain margin. `top_edge_b_*`, `top_edge_c_*` and `top_edge_e_*` still run BAL_KP 1024 as probes beyond that range. Their trim-variation check (BAL_LIM / sqrt(2) rms over 40 updates at 400 kHz) is weak and cannot tell noise from oscillation at BAL_LIM 32. |
 | Gate-level tests check the ports only | Under GATE_LEVEL the checker, the cover points and the latency and compensator comparisons are left out, so the netlist runs check Vout, settling, the status and telemetry reads and the fault causes. |
 | Mutant M10 waived | Its equivalence proof ran past its time limit on a loaded machine since the short-pulse carry joined the DPWM channel, so it is waived with that reason (`dv/mutants/waivers.txt`). |
