@@ -186,11 +186,11 @@ int mrm_ref_oncount(int dp, int period, int acc_in, int min_on, int min_off, int
   return on;
 }
 
-int mrm_ref_pulse(int dp, int period, int step, int acc_in, int carry_in, int min_on,
-                  int min_off, int oc_hold, int open_skip, int output_rule, int *acc_out,
-                  int *carry_out, int *skipped, int *row)
+int mrm_ref_pulse(int dp, int period, int first, int step, int acc_in, int carry_in,
+                  int min_on, int min_off, int oc_hold, int open_skip, int output_rule,
+                  int *acc_out, int *carry_out, int *skipped, int *row)
 {
-  ref_pulse_t r = ref_pulse(dp, period, step, acc_in, carry_in & 0xFF, min_on, min_off,
+  ref_pulse_t r = ref_pulse(dp, period, first != 0, step, acc_in, carry_in & 0xFF, min_on, min_off,
                             oc_hold != 0, open_skip != 0, output_rule != 0);
   *acc_out   = (int)r.acc;
   *carry_out = (int)r.carry;

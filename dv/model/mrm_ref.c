@@ -175,13 +175,14 @@ int64_t ref_slot_offset(int64_t j, int64_t period, int64_t n)
 
 // A period start decided by the first row that applies. The rows are the same
 // with diode emulation on or off, and the dither accumulator advances in
-// every row. step is the ramp step A of the phase.
-ref_pulse_t ref_pulse(int64_t dp, int64_t period, int64_t step, int64_t acc_in,
+// every row. step is the ramp step A of the phase, and first halves the
+// product at the first start of a joining phase.
+ref_pulse_t ref_pulse(int64_t dp, int64_t period, int first, int64_t step, int64_t acc_in,
                       int64_t carry_in, int64_t min_on, int64_t min_off, int oc_hold,
                       int open_skip, int output_rule)
 {
   ref_pulse_t r;
-  int64_t     prod = clamp64(dp, 0, 65535) * period + step;
+  int64_t     prod = ((clamp64(dp, 0, 65535) * period) >> (first ? 1 : 0)) + step;
   int64_t     sum, on;
 
   if (prod < 0) prod = 0;
@@ -220,7 +221,7 @@ ref_pulse_t ref_pulse(int64_t dp, int64_t period, int64_t step, int64_t acc_in,
 int64_t ref_oncount(int64_t dp, int64_t period, int64_t acc_in, int64_t min_on,
                     int64_t min_off, int skip_mode, int64_t *acc_out, int *skipped)
 {
-  ref_pulse_t r = ref_pulse(dp, period, 0, acc_in, 0, min_on, min_off, 0, 0, 0);
+  ref_pulse_t r = ref_pulse(dp, period, 0, 0, acc_in, 0, min_on, min_off, 0, 0, 0);
 
   (void)skip_mode;
   *acc_out = r.acc;

@@ -70,7 +70,7 @@ typedef struct {
   int     row;
 } ref_pulse_t;
 
-ref_pulse_t ref_pulse(int64_t dp, int64_t period, int64_t step, int64_t acc_in,
+ref_pulse_t ref_pulse(int64_t dp, int64_t period, int first, int64_t step, int64_t acc_in,
                       int64_t carry_in, int64_t min_on, int64_t min_off, int oc_hold,
                       int open_skip, int output_rule);
 

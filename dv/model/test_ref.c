@@ -194,61 +194,69 @@ static void test_dpwm_carry(void)
 {
   ref_pulse_t r;
 
-  r = ref_pulse(1000, 360, 0, 0, 0, 11, 18, 0, 0, 0);
+  r = ref_pulse(1000, 360, 0, 0, 0, 0, 11, 18, 0, 0, 0);
   check("collect row", r.row, REF_ROW_COLLECT);
   check("collect skipped", r.skipped, 1);
   check("collect carry", r.carry, 5);
   check("collect acc", r.acc, 32320);
-  r = ref_pulse(1000, 360, 0, r.acc, r.carry, 11, 18, 0, 0, 0);
+  r = ref_pulse(1000, 360, 0, 0, r.acc, r.carry, 11, 18, 0, 0, 0);
   check("collect again", r.carry, 10);
   check("collect again acc", r.acc, 64640);
-  r = ref_pulse(1000, 360, 0, r.acc, r.carry, 11, 18, 0, 0, 0);
+  r = ref_pulse(1000, 360, 0, 0, r.acc, r.carry, 11, 18, 0, 0, 0);
   check("carried row", r.row, REF_ROW_CARRIED);
   check("carried pulse is MIN_ON", r.on, 11);
   check("carried remainder", r.carry, 5);
   check("carried dither acc", r.acc, 31424);
 
-  r = ref_pulse(4096, 360, 0, 0, 7, 11, 18, 0, 0, 0);
+  r = ref_pulse(4096, 360, 0, 0, 0, 7, 11, 18, 0, 0, 0);
   check("full row", r.row, REF_ROW_FULL);
   check("full pulse", r.on, 22);
   check("full keeps carry", r.carry, 7);
 
-  r = ref_pulse(4096, 360, 0, 0, 9, 11, 18, 0, 0, 1);
+  r = ref_pulse(4096, 360, 0, 0, 0, 9, 11, 18, 0, 0, 1);
   check("output rule row", r.row, REF_ROW_OUTPUT);
   check("output rule skips a full pulse", r.skipped, 1);
   check("output rule clears carry", r.carry, 0);
   check("output rule advances acc", r.acc, 32768);
-  r = ref_pulse(1000, 360, 0, 0, 9, 11, 18, 0, 0, 1);
+  r = ref_pulse(1000, 360, 0, 0, 0, 9, 11, 18, 0, 0, 1);
   check("output rule over a due carry", r.skipped, 1);
 
-  r = ref_pulse(4096, 360, 0, 0, 9, 11, 18, 1, 0, 1);
+  r = ref_pulse(4096, 360, 0, 0, 0, 9, 11, 18, 1, 0, 1);
   check("hold first", r.row, REF_ROW_OC_HOLD);
   check("hold keeps carry", r.carry, 9);
-  r = ref_pulse(4096, 360, 0, 0, 9, 11, 18, 0, 1, 1);
+  r = ref_pulse(4096, 360, 0, 0, 0, 9, 11, 18, 0, 1, 1);
   check("open skip before output rule", r.row, REF_ROW_OPEN_SKIP);
   check("open skip keeps carry", r.carry, 9);
 
   // The rows hold in forced conduction too: 1000 x 360 is 5 counts, carried
   // with 9 to one MIN_ON pulse and 3 left; nothing raises a short on-count
-  r = ref_pulse(1000, 360, 0, 0, 9, 11, 18, 0, 0, 0);
+  r = ref_pulse(1000, 360, 0, 0, 0, 9, 11, 18, 0, 0, 0);
   check("carry row in any mode", r.row, REF_ROW_CARRIED);
   check("carry pulse in any mode", r.on, 11);
   check("carry remainder in any mode", r.carry, 3);
-  r = ref_pulse(1000, 360, 0, 0, 0, 11, 18, 0, 0, 0);
+  r = ref_pulse(1000, 360, 0, 0, 0, 0, 11, 18, 0, 0, 0);
   check("short on-count not raised", r.skipped, 1);
 
   // Ramp step added to the product: 4096 x 360 = 22.5 counts, + 3 counts
-  r = ref_pulse(4096, 360, 196608, 0, 0, 11, 18, 0, 0, 0);
+  r = ref_pulse(4096, 360, 0, 196608, 0, 0, 11, 18, 0, 0, 0);
   check("step adds counts", r.on, 25);
   check("step keeps the fraction", r.acc, 32768);
-  r = ref_pulse(4096, 360, -196608, 0, 0, 11, 18, 0, 0, 0);
+  r = ref_pulse(4096, 360, 0, -196608, 0, 0, 11, 18, 0, 0, 0);
   check("step removes counts", r.on, 19);
-  r = ref_pulse(100, 360, -100000, 0, 4, 11, 18, 0, 0, 0);
+  r = ref_pulse(100, 360, 0, -100000, 0, 4, 11, 18, 0, 0, 0);
   check("step cut at zero, row", r.row, REF_ROW_COLLECT);
   check("step cut at zero, carry", r.carry, 4);
   check("step cut at zero, acc", r.acc, 0);
 
-  r = ref_pulse(1000, 360, 0, 0, 9, 11, 352, 0, 0, 0);
+  // First start of a joining phase: 4097 x 360 = 1474920 halves to 737460,
+  // 11 counts and a fraction of 16564, plus one count of step
+  r = ref_pulse(4097, 360, 1, 0, 0, 0, 11, 18, 0, 0, 0);
+  check("halved first start", r.on, 11);
+  check("halved first start fraction", r.acc, 16564);
+  r = ref_pulse(4097, 360, 1, 65536, 0, 0, 11, 18, 0, 0, 0);
+  check("halved first start with step", r.on, 12);
+
+  r = ref_pulse(1000, 360, 0, 0, 0, 9, 11, 352, 0, 0, 0);
   check("carried pulse limited by MIN_OFF", r.on, 8);
 
   // Ramp steps at 120 A over 8 phases: q = 15 A (960), R_OUT = 384 q (1/8 of
@@ -297,7 +305,7 @@ static void test_dpwm_carry_sweep(void)
     carry  = 0;
     charge = 0.0;
     for (n = 0; n < 1000; n++) {
-      r     = ref_pulse(dp, 360, 0, acc, carry, 11, 18, 0, 0, 0);
+      r     = ref_pulse(dp, 360, 0, 0, acc, carry, 11, 18, 0, 0, 0);
       acc   = r.acc;
       carry = r.carry;
       if (!r.skipped) {
@@ -321,7 +329,7 @@ static void test_dpwm_carry_sweep(void)
       carry     = 0;
       delivered = 0;
       for (n = 0; n < 1000; n++) {
-        r     = ref_pulse(dp, 360, 0, acc, carry, 11, 18, 0, 0, 0);
+        r     = ref_pulse(dp, 360, 0, 0, acc, carry, 11, 18, 0, 0, 0);
         acc   = r.acc;
         carry = r.carry;
         if (!r.skipped) delivered += r.on;

@@ -98,6 +98,7 @@ package mrm_dpi_pkg;
   import "DPI-C" function int mrm_ref_pulse(
     input  int dp,
     input  int period,
+    input  int first,
     input  int step,
     input  int acc_in,
     input  int carry_in,

@@ -294,7 +294,9 @@ module mrm_dpwm_checker
   int     step_form_r [NPH] [STEP_FORM_LAG];
   int     step_hist   [NPH] [HIST];
 
-  // Step of every phase from the inputs of this cycle
+  // Step of every phase from the inputs of this cycle. A phase takes its own
+  // step in the switching set of the phase manager, and the counts behind the
+  // step of the ON phases take only phases in the set of the master period.
   function automatic void ramp_steps_now(output int step[NPH]);
     int n_in;
     int n_out;
@@ -304,24 +306,24 @@ module mrm_dpwm_checker
     n_out = 0;
     n_on  = 0;
     for (int p = 0; p < NPH; p++) begin
-      if (!member_now[p]) continue;
+      if (!member_now[p] || !i_switching[p]) continue;
       if (i_ramp_in[p]) n_in++;
-      else if (i_ramp[p] && i_switching[p]) n_out++;
-      else if (i_switching[p] && !i_ramp[p]) n_on++;
+      else if (i_ramp[p]) n_out++;
+      else n_on++;
     end
     on_step = mrm_ref_ramp_on(n_out, r_out_r, n_in, r_in_r, n_on);
     for (int p = 0; p < NPH; p++) begin
-      if (!member_now[p]) step[p] = 0;
+      if (!i_switching[p]) step[p] = 0;
       else if (i_ramp_in[p]) step[p] = r_in_r;
-      else if (i_ramp[p] && i_switching[p]) step[p] = -r_out_r;
-      else if (i_switching[p] && !i_ramp[p]) step[p] = on_step;
-      else step[p] = 0;
+      else if (i_ramp[p]) step[p] = -r_out_r;
+      else step[p] = on_step;
     end
   endfunction
 
-  function automatic bit skip_mode_now();
-    return i_cfg.skip_en || (i_loop_state inside {LOOP_WAIT, LOOP_SS, LOOP_SS_CLOSED});
-  endfunction
+  // First-start flag: a phase in RAMP_IN that has not started a period since
+  // it was last outside the switching set of the master period
+  bit fresh_r     [NPH];
+  bit first_hist  [NPH] [HIST];
 
   // The carry is cleared after the cycle in which diode emulation is released,
   // a cycle with the loop OFF or the phase outside the switching set
@@ -480,6 +482,7 @@ module mrm_dpwm_checker
     bit dup;
     int tried_dp[$];
     int tried_step[$];
+    bit tried_first[$];
     bit forced;
     int periods[WRAP_LAG+2];
     bit hold_opt[2];
@@ -526,7 +529,11 @@ module mrm_dpwm_checker
       r_due_r           = -1;
       for (int p = 0; p < NPH; p++) begin
         for (int k = 0; k < STEP_FORM_LAG; k++) step_form_r[p][k] = 0;
-        for (int k = 0; k < HIST; k++) step_hist[p][k] = 0;
+        for (int k = 0; k < HIST; k++) begin
+          step_hist[p][k]  = 0;
+          first_hist[p][k] = 0;
+        end
+        fresh_r[p] = 1;
       end
     end else begin
       // Histories, newest first
@@ -553,8 +560,12 @@ module mrm_dpwm_checker
         int step_now[NPH];
         ramp_steps_now(step_now);
         for (int p = 0; p < NPH; p++) begin
-          for (int k = HIST - 1; k > 0; k--) step_hist[p][k] = step_hist[p][k-1];
-          step_hist[p][0] = step_form_r[p][STEP_FORM_LAG-1];
+          for (int k = HIST - 1; k > 0; k--) begin
+            step_hist[p][k]  = step_hist[p][k-1];
+            first_hist[p][k] = first_hist[p][k-1];
+          end
+          step_hist[p][0]  = step_form_r[p][STEP_FORM_LAG-1];
+          first_hist[p][0] = i_ramp_in[p] && fresh_r[p];
           for (int k = STEP_FORM_LAG - 1; k > 0; k--) step_form_r[p][k] = step_form_r[p][k-1];
           step_form_r[p][0] = step_now[p];
         end
@@ -694,21 +705,26 @@ module mrm_dpwm_checker
           periods[k+1] = i_wrap ? set_period[k] : wrap_check_r ? snap_period[k] : period_now;
           tried_dp.delete();
           tried_step.delete();
+          tried_first.delete();
           for (int k = 0; k < HIST && !found; k++) begin
             for (int a = k - STEP_ALIGN; a <= k + STEP_ALIGN && !found; a++) begin
               if (a < 0 || a >= HIST) continue;
               dup = 0;
               foreach (tried_dp[m])
-              if (tried_dp[m] == dp_hist[p][k] && tried_step[m] == step_hist[p][a]) dup = 1;
+              if (tried_dp[m] == dp_hist[p][k] && tried_step[m] == step_hist[p][a] &&
+                  tried_first[m] == first_hist[p][a])
+                dup = 1;
               if (dup) continue;
               tried_dp.push_back(dp_hist[p][k]);
               tried_step.push_back(step_hist[p][a]);
+              tried_first.push_back(first_hist[p][a]);
               for (int q = 0; q < WRAP_LAG + 2 && !found; q++) begin
                 if (q > 0 && periods[q] == periods[0]) continue;
                 for (int v = 0; v < 8 && !found; v++) begin
                   on = mrm_ref_pulse(
                     dp_hist[p][k],
                     periods[q],
+                    int'(first_hist[p][a]),
                     step_hist[p][a],
                     chan_acc_r[p],
                     carry_r[p],
@@ -816,6 +832,8 @@ module mrm_dpwm_checker
       // Carry clear, DCM flags and the inputs of this cycle for the next one
       for (int p = 0; p < NPH; p++) begin
         if (carry_clear_prev(p)) carry_r[p] = 0;
+        if (!member_now[p]) fresh_r[p] = 1;
+        else if (i_period_start[p]) fresh_r[p] = 0;
         if (!member_now[p]) dcm_r[p] = 0;
         else if (i_period_start[p]) dcm_r[p] = dcm_taken(p);
         oc_hold_prev_r[p] = i_oc_hold[p];
