@@ -325,6 +325,10 @@ module mrm_dpwm_checker
   bit fresh_r     [NPH];
   bit first_hist  [NPH] [HIST];
 
+  function automatic bit skip_mode_now();
+    return i_cfg.skip_en || (i_loop_state inside {LOOP_WAIT, LOOP_SS, LOOP_SS_CLOSED});
+  endfunction
+
   // The carry is cleared after the cycle in which diode emulation is released,
   // a cycle with the loop OFF or the phase outside the switching set
   function automatic bit carry_clear_prev(input int p);
