@@ -1294,6 +1294,12 @@ module mrm_tests_startup
       total = 0.0;
       for (int p = 0; p < NPH; p++) total += mrm_plant_get(tb.u_lib.il_name[p]);
       if (ramp_origin < 0) begin
+        if (tb.u_dut.period_start[RAMP_PHASE]) begin
+          ramp_prev_mean  = (ramp_last_count > 0) ? ramp_last_sum / real'(ramp_last_count) : 0.0;
+          ramp_last_sum   = 0.0;
+          ramp_last_total = 0.0;
+          ramp_last_count = 0;
+        end
         ramp_last_sum += il;
         ramp_last_total += total;
         ramp_last_count++;
@@ -1308,6 +1314,8 @@ module mrm_tests_startup
     end
   end
 
+  // The mean of the period before the origin is taken from whole periods only,
+  // so the sums restart at every period start of the phase
   task automatic ramp_clear();
     ramp_origin     = -1;
     ramp_last_sum   = 0.0;
@@ -1329,15 +1337,10 @@ module mrm_tests_startup
     ok = 0;
     while (!ok && now() < deadline) begin
       @(posedge i_clk);
-      if (!tb.u_dut.period_start[RAMP_PHASE]) continue;
-      if (int'(tb.u_dut.phase_state[RAMP_PHASE]) == state) begin
-        ramp_prev_mean = (ramp_last_count > 0) ? ramp_last_sum / real'(ramp_last_count) : 0.0;
+      if (tb.u_dut.period_start[RAMP_PHASE] &&
+          int'(tb.u_dut.phase_state[RAMP_PHASE]) == state) begin
         ramp_origin = now();
         ok = 1;
-      end else begin
-        ramp_last_sum   = 0.0;
-        ramp_last_total = 0.0;
-        ramp_last_count = 0;
       end
     end
   endtask
@@ -1401,6 +1404,7 @@ module mrm_tests_startup
     // Shed the highest rank
     ramp_clear();
     ramp_on = 1;
+    tb.u_lib.wait_cycles(longint'(2 * tb.u_lib.period));
     tb.u_lib.wr(A_PHASE_CFG, data_t'((tb.u_lib.populated << 8) | (tb.u_lib.n_min << 4) | 7));
     ramp_wait_start(PH_RAMP_OUT, 50.0, ok);
     check(ok, $sformatf("%s: phase %0d not in RAMP_OUT within 50 us of the shed", what, RAMP_PHASE));
