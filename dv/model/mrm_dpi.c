@@ -263,6 +263,11 @@ void mrm_ref_comp_skip_margin(int skip_margin)
   comp()->cfg.skip_margin = skip_margin & 0xFFF;
 }
 
+void mrm_ref_comp_share(int64_t cycle, int share, int period, int skip_k)
+{
+  ref_comp_share(comp(), cycle, share & 0xFFFFFF, period, skip_k);
+}
+
 int mrm_ref_comp_sample(int64_t cycle, int err_raw, int err_filt, int phases_ready, int trunc)
 {
   return ref_comp_sample(comp(), cycle, err_raw, err_filt, phases_ready != 0, trunc != 0);

@@ -290,6 +290,8 @@ void ref_comp_reset(ref_comp_t *c)
   c->cfg.settle_band  = REF_SETTLE_BAND;
   c->cfg.settle_count = REF_SETTLE_COUNT;
   c->cfg.skip_margin  = REF_SKIP_MARGIN;
+  c->cfg.skip_k       = REF_SKIP_K;
+  c->pulse_term_due   = -1;
   c->ff_stale       = 1;
   c->rv_due         = -1;
   c->stop_cycle     = -1;
@@ -327,6 +329,28 @@ static int shown_state(const ref_comp_t *c, int64_t cycle)
   return c->state;
 }
 
+// Window of the output-rule flag
+static void window_clear(ref_comp_t *c)
+{
+  memset(c->window, 0, sizeof(c->window));
+  c->window_sum = 0;
+}
+
+// Flag of a closed update from the window mean against the margin, with the
+// window shifted by e[n]
+static int output_flag(ref_comp_t *c, int64_t e)
+{
+  int64_t margin = c->cfg.skip_margin + c->pulse_term;
+  int     k;
+
+  c->window_sum = c->window_sum + e - c->window[REF_FLAG_WINDOW - 1];
+  for (k = REF_FLAG_WINDOW - 1; k > 0; k--) c->window[k] = c->window[k - 1];
+  c->window[0]  = e;
+  c->out_margin = margin;
+  c->out_flag   = c->window_sum + shl(margin, 4) <= 0 && e <= 0;
+  return c->out_flag;
+}
+
 static void loop_clear(ref_comp_t *c)
 {
   c->integ    = 0;
@@ -342,6 +366,7 @@ static void loop_clear(ref_comp_t *c)
   c->fp_count = 0;
   c->settle   = 0;
   c->raw_prev = 0;
+  window_clear(c);
 }
 
 // Re-initialization from update n, the integrator kept within its freeze rules
@@ -500,6 +525,7 @@ static void open_update(ref_comp_t *c, int64_t err_raw, int64_t um)
   int64_t duty;
   int     inside = err_raw > -512 && err_raw < 511;
 
+  window_clear(c);
   c->ramp = min64(c->ramp + ss_step(c), RAMP_ONE);
   duty    = (c->ff * c->ramp + ((int64_t)1 << 23)) >> 24;
   c->out_duty = min64(duty, c->cfg.duty_max);
@@ -533,11 +559,11 @@ static void closed_ramp_update(ref_comp_t *c, int64_t ed, int64_t um, int trunc)
   e      = ref_sat(ed - c->tgt, 18);
   c->out_e = e;
   law(c, e, trunc);
-  c->ss_skip = e <= -c->cfg.skip_margin;
+  c->ss_skip = output_flag(c, e);
 
-  // The ramp ends with the output at most one raw code above its target
+  // The ramp ends on the flag of the output rule, so no band lies between them
   u = c->out_u;
-  if (c->tgt != 0 || trunc || e < -64 || e > ramp_band(c)) {
+  if (c->tgt != 0 || trunc || c->ss_skip || e > ramp_band(c)) {
     if (c->bank_pending || c->commit_pending) apply_requests(c, 1, e, trunc);
     return;
   }
@@ -561,7 +587,7 @@ static void closed_update(ref_comp_t *c, int64_t e, int64_t err_raw, int trunc)
 {
   fast_path(c, e, err_raw);
   law(c, e, trunc);
-  c->ss_skip = c->cfg.skip_en && e <= -c->cfg.skip_margin;
+  c->ss_skip = output_flag(c, e) && c->cfg.skip_en;
   if (c->bank_pending || c->commit_pending) apply_requests(c, 1, e, trunc);
 }
 
@@ -579,6 +605,10 @@ int ref_comp_sample(ref_comp_t *c, int64_t cycle, int64_t err_raw, int64_t err_f
     c->rv     = c->rv_next;
     c->rv_due = -1;
   }
+  if (c->pulse_term_due >= 0 && c->pulse_term_due <= cycle) {
+    c->pulse_term     = c->pulse_term_next;
+    c->pulse_term_due = -1;
+  }
 
   if (c->have_accept && cycle - c->last_accept < 24) {
     if (c->drops < 65535) c->drops++;
@@ -594,7 +624,7 @@ int ref_comp_sample(ref_comp_t *c, int64_t cycle, int64_t err_raw, int64_t err_f
   // soft-start timeout, the sample of the last closed-ramp update counted
   c->out_timeout = 0;
   if (c->state != REF_LOOP_OFF && c->state != REF_LOOP_CLOSED) {
-    c->ss_count++;
+    c->ss_count = min64(c->ss_count + 1, REF_SS_COUNT_MAX);
     if (c->cfg.ss_timeout != 0 && c->ss_count == shl(c->cfg.ss_timeout, 8)) c->out_timeout = 1;
   }
 
@@ -619,7 +649,10 @@ int ref_comp_sample(ref_comp_t *c, int64_t cycle, int64_t err_raw, int64_t err_f
   c->out_aborted  = 0;
   c->out_slope    = 0;
   c->out_armed    = 0;
+  c->out_flag     = 0;
+  c->out_margin   = 0;
   c->ss_skip      = 0;
+  if (c->state == REF_LOOP_WAIT) window_clear(c);
 
   if (c->state == REF_LOOP_WAIT && phases_ready && c->ff_seen && !c->ff_stale && c->rv_ok) {
     c->state = REF_LOOP_SS_OPEN;
@@ -668,6 +701,8 @@ void ref_comp_rail(ref_comp_t *c, int64_t cycle, int rail_run)
     c->ss_count  = 0;
     c->ss_skip   = 0;
     c->out_fast  = 0;
+    c->pulse_term     = 0;
+    c->pulse_term_due = -1;
     loop_clear(c);
     apply_requests(c, 0, 0, 0);
   } else if (rail_run && c->state == REF_LOOP_OFF) {
@@ -722,6 +757,15 @@ void ref_comp_bank(ref_comp_t *c, int64_t cycle, int bank)
   if (!is_closed(shown_state(c, cycle))) apply_requests(c, 0, 0, 0);
 }
 
+// Pulse term of the flag margin from a sharing-quotient strobe, held from the
+// third cycle after it and zero in OFF
+void ref_comp_share(ref_comp_t *c, int64_t cycle, int64_t share, int64_t period, int64_t skip_k)
+{
+  if (c->state == REF_LOOP_OFF) return;
+  c->pulse_term_next = (min64(share, 65535) * (period & 0x3FF) * (skip_k & 0xFF)) >> 16;
+  c->pulse_term_due  = cycle + 3;
+}
+
 void ref_comp_commit(ref_comp_t *c, int64_t cycle, int bank, const ref_coef_t *coef)
 {
   if (c->commit_pending) return;
@@ -774,6 +818,10 @@ int64_t ref_comp_get(const ref_comp_t *c, const char *name, int *found)
     {"fp_state", c->fp_state},
     {"settle", c->settle},
     {"skip_margin", c->cfg.skip_margin},
+    {"flag", c->out_flag},
+    {"margin", c->out_margin},
+    {"pulse_term", c->pulse_term},
+    {"window_sum", c->window_sum},
     {"slope", c->out_slope},
     {"armed", c->out_armed},
     {"rv", c->rv_due >= 0 ? c->rv_next : c->rv},

@@ -101,7 +101,10 @@ enum { REF_FP_IDLE = 0, REF_FP_ACTIVE = 1, REF_FP_HOLDOFF = 2 };
 #define REF_SETTLE_BAND   256
 #define REF_SETTLE_COUNT  25
 #define REF_SETTLE_MAX    255
-#define REF_SKIP_MARGIN   64
+#define REF_SKIP_MARGIN   16
+#define REF_SKIP_K        114
+#define REF_FLAG_WINDOW   16
+#define REF_SS_COUNT_MAX  ((INT64_C(1) << 24) - 1)
 
 typedef struct {
   int64_t ki, b0, b1, b2, a1, a2, g;
@@ -110,7 +113,7 @@ typedef struct {
 typedef struct {
   int64_t duty_min, duty_max, ss_step, ss_timeout, vref, period, min_on;
   int64_t fp_entry, fp_exit, fp_slope, fp_max_on, fp_holdoff;
-  int64_t settle_band, settle_count, skip_margin;
+  int64_t settle_band, settle_count, skip_margin, skip_k;
   int     slope_en, skip_en;
 } ref_comp_cfg_t;
 
@@ -151,6 +154,13 @@ typedef struct {
   int64_t        drops;
   int64_t        updates;
   int64_t        ss_count;
+  int64_t        window[REF_FLAG_WINDOW];
+  int64_t        window_sum;
+  int64_t        pulse_term;
+  int64_t        pulse_term_next;
+  int64_t        pulse_term_due;
+  int            out_flag;
+  int64_t        out_margin;
   int64_t        integ;
   int64_t        e1, e2, p1, p2;
   int64_t        ramp;
@@ -199,6 +209,7 @@ void    ref_comp_rv(ref_comp_t *c, int64_t cycle, int rv_valid, int64_t rv, int 
 // rll_reg is the RLL register, LL_K in [19:16]
 void    ref_comp_itot(ref_comp_t *c, int64_t cycle, int64_t itot, int64_t rll_reg, int ll_en);
 void    ref_comp_bank(ref_comp_t *c, int64_t cycle, int bank);
+void    ref_comp_share(ref_comp_t *c, int64_t cycle, int64_t share, int64_t period, int64_t skip_k);
 void    ref_comp_commit(ref_comp_t *c, int64_t cycle, int bank, const ref_coef_t *coef);
 int64_t ref_comp_get(const ref_comp_t *c, const char *name, int *found);
 

@@ -587,7 +587,8 @@ static void test_comp_positive_handover(void)
   ref_comp_sample(&c, t += 24, 100, 6400, 1, 0);
   check("high target moves", get(&c, "tgt"), -6306);
   check("high e", get(&c, "e"), -94);
-  check("closed ramp skip above the target", get(&c, "ss_skip"), 1);
+  // the window holds -94 alone, inside 16 x SKIP_MARGIN
+  check("closed ramp no flag one update above the target", get(&c, "ss_skip"), 0);
 
   // lag = -6306 + 8000 = 1694 > 1504 holds it
   ref_comp_sample(&c, t += 24, 125, 8000, 1, 0);
@@ -1001,16 +1002,33 @@ static void test_comp_ramp_end(void)
   check("ramp end at -64 e", get(&c, "e"), -64);
   check("ramp end at -64", get(&c, "state"), REF_LOOP_CLOSED);
 
+  // The end waits on the flag: S + 16 M <= 0 with M = SKIP_MARGIN 16 and
+  // e <= 0. One sample of -65 ends the ramp, -256 alone holds it.
   comp_start(&c, 0xFFFF, 1);
   comp_force(&c, REF_LOOP_SS_CLOSED, 0);
   c.tstep = 1;
   ref_comp_sample(&c, 24, 1, 65, 1, 0);
-  check("ramp goes on at -65", get(&c, "state"), REF_LOOP_SS_CLOSED);
-  check("ramp goes on at -65 reinit", get(&c, "reinit"), 0);
-  ref_comp_sample(&c, 48, 16, 1024, 1, 0);
-  check("ramp goes on at -1024", get(&c, "state"), REF_LOOP_SS_CLOSED);
-  ref_comp_sample(&c, 72, 1, 64, 1, 0);
-  check("ramp ends once back at -64", get(&c, "state"), REF_LOOP_CLOSED);
+  check("ramp end at -65, window inside the margin", get(&c, "state"), REF_LOOP_CLOSED);
+
+  comp_start(&c, 0xFFFF, 1);
+  comp_force(&c, REF_LOOP_SS_CLOSED, 0);
+  c.tstep = 1;
+  ref_comp_sample(&c, 24, 4, 256, 1, 0);
+  check("ramp goes on at -256", get(&c, "state"), REF_LOOP_SS_CLOSED);
+  check("ramp goes on at -256 flag", get(&c, "ss_skip"), 1);
+  check("ramp goes on at -256 reinit", get(&c, "reinit"), 0);
+  ref_comp_sample(&c, 48, 4, 255, 1, 0);
+  check("ramp goes on, S -511", get(&c, "state"), REF_LOOP_SS_CLOSED);
+
+  // back on the target the window mean still lies above the margin
+  ref_comp_sample(&c, 72, 0, 0, 1, 0);
+  check("window holds the ramp at e 0", get(&c, "state"), REF_LOOP_SS_CLOSED);
+  check("window sum", get(&c, "window_sum"), -511);
+
+  // the first sample below the target clears the flag and ends the ramp
+  ref_comp_sample(&c, 96, -1, -64, 1, 0);
+  check("ramp ends below the target", get(&c, "state"), REF_LOOP_CLOSED);
+  check("flag clear below the target", get(&c, "ss_skip"), 0);
 
   // the target reaching zero from above the setpoint: tgt -94 + 94 = 0, e = -64 - 0
   comp_start(&c, 0xFFFF, 64);
@@ -1021,78 +1039,96 @@ static void test_comp_ramp_end(void)
   check("high ramp end target", get(&c, "tgt"), 0);
   check("high ramp end", get(&c, "state"), REF_LOOP_CLOSED);
   comp_force(&c, REF_LOOP_SS_CLOSED, 0);
-  ref_comp_sample(&c, 48, 1, 100, 1, 0);
-  check("high ramp goes on at -100", get(&c, "state"), REF_LOOP_SS_CLOSED);
+  ref_comp_sample(&c, 48, 3, 200, 1, 0);
+  check("high ramp goes on, S -264", get(&c, "state"), REF_LOOP_SS_CLOSED);
 }
 
-// o_ss_skip on the closed ramp and in CLOSED: set while e <= -SKIP_MARGIN
+// o_ss_skip on the closed ramp and in CLOSED: the flag F of the 16-update
+// window mean against M = SKIP_MARGIN + PT, with the newest e not below zero
 static void test_comp_ramp_skip(void)
 {
   ref_comp_t c;
   ref_coef_t k = {4096, 4096, 0, 0, 0, 0, 4096};
+  int        n, first_set = -1;
 
+  // CLOSED with SKIP_EN: e = -20 each update, S = -20 n, set once
+  // -20 n + 16 x 16 <= 0, at the 13th update
+  comp_start(&c, 0x4000, 64);
+  ref_comp_commit(&c, 0, 0, &k);
+  comp_force(&c, REF_LOOP_CLOSED, 0);
+  c.cfg.skip_en = 1;
+  for (n = 1; n <= 20; n++) {
+    ref_comp_sample(&c, 24 * n, 0, 20, 1, 0);
+    if (first_set < 0 && get(&c, "ss_skip")) first_set = n;
+  }
+  check("window flag at the 13th update", first_set, 13);
+  check("window sum of the last 16", get(&c, "window_sum"), -320);
+
+  // 17 updates of e = 0 after them: the mean falls and the flag clears at
+  // the update where S = -20 x (16 - k) rises above -256, k = 4
+  first_set = -1;
+  for (n = 1; n <= 17; n++) {
+    ref_comp_sample(&c, 24 * (20 + n), 0, 0, 1, 0);
+    if (first_set < 0 && !get(&c, "ss_skip")) first_set = n;
+  }
+  check("window flag clears as the mean falls", first_set, 4);
+  check("window empty of the old samples", get(&c, "window_sum"), 0);
+
+  // SKIP_EN clear: the window runs and the flag is not shown
+  c.cfg.skip_en = 0;
+  ref_comp_sample(&c, 24 * 40, 16, 1024, 1, 0);
+  check("no skip without SKIP_EN", get(&c, "ss_skip"), 0);
+  check("window runs without SKIP_EN", get(&c, "window_sum"), -1024);
+  check("flag formed without SKIP_EN", get(&c, "flag"), 1);
+
+  // Pulse term: q 960 (15 A), P 900, SKIP_K 114 gives 1502, held from the
+  // third cycle after the strobe
+  ref_comp_share(&c, 1000, 960, 900, 114);
+  ref_comp_sample(&c, 1002, 0, 0, 1, 0);
+  check("pulse term not yet", get(&c, "margin"), 16);
+  ref_comp_sample(&c, 1030, 0, 0, 1, 0);
+  check("pulse term held", get(&c, "pulse_term"), 1502);
+  check("margin with the pulse term", get(&c, "margin"), 1518);
+  ref_comp_share(&c, 1040, 100000, 900, 255);
+  ref_comp_sample(&c, 1060, 0, 0, 1, 0);
+  check("pulse term of q limited to 65535", get(&c, "pulse_term"), 229496);
+
+  // (65535 x 900 x 255) >> 16 = 229496 is the largest, u18
+
+  // OFF clears the window and the pulse term, and a strobe in OFF is ignored
+  ref_comp_rail(&c, 1070, 0);
+  check("rail stop clears", get(&c, "ss_skip"), 0);
+  check("OFF clears the window", get(&c, "window_sum"), 0);
+  check("OFF clears the pulse term", get(&c, "pulse_term"), 0);
+  ref_comp_share(&c, 1080, 960, 900, 114);
+  ref_comp_sample(&c, 1090, 0, 0, 1, 0);
+  check("no pulse term from a strobe in OFF", get(&c, "pulse_term"), 0);
+
+  // Closed ramp: the flag is shown whatever SKIP_EN says, and the target
+  // still moves. lag = 905 - 1000 moves the target to 906, e = -1
   comp_start(&c, 0x4000, 64);
   ref_comp_commit(&c, 0, 0, &k);
   comp_force(&c, REF_LOOP_SS_CLOSED, 0);
   c.tgt   = 1000;
   c.tstep = 94;
-
-  // lag = 905 - 1000 moves the target to 906, e = -1
   ref_comp_sample(&c, 24, -14, -905, 1, 0);
   check("ramp skip target 906", get(&c, "tgt"), 906);
   check("ramp skip e -1", get(&c, "e"), -1);
-  check("ramp no skip at e -1", get(&c, "ss_skip"), 0);
+  check("ramp no flag at e -1", get(&c, "ss_skip"), 0);
 
-  // lag = 748 - 906, target 812, e = -64
-  ref_comp_sample(&c, 48, -12, -748, 1, 0);
-  check("ramp skip target 812", get(&c, "tgt"), 812);
-  check("ramp skip e -64", get(&c, "e"), -64);
-  check("ramp skip at the margin", get(&c, "ss_skip"), 1);
+  // T holds the target, e = -2000 - 906, S = -2907
+  ref_comp_sample(&c, 48, 31, 2000, 1, 1);
+  check("ramp skip held target", get(&c, "tgt"), 906);
+  check("ramp skip held e", get(&c, "e"), -2906);
+  check("ramp flag with T", get(&c, "ss_skip"), 1);
 
-  // lag = 655 - 812, target 718, e = -63
-  ref_comp_sample(&c, 72, -10, -655, 1, 0);
-  check("ramp skip target 718", get(&c, "tgt"), 718);
-  check("ramp skip e -63", get(&c, "e"), -63);
-  check("ramp no skip inside the margin", get(&c, "ss_skip"), 0);
-
-  // T holds the target, e = -2000 - 718
-  ref_comp_sample(&c, 96, 31, 2000, 1, 1);
-  check("ramp skip held target", get(&c, "tgt"), 718);
-  check("ramp skip held e", get(&c, "e"), -2718);
-  check("ramp skip with T", get(&c, "ss_skip"), 1);
-
-  // last closed-ramp update: lag = -64 - 50, target 0, e = -64
-  comp_start(&c, 0x4000, 64);
-  ref_comp_commit(&c, 0, 0, &k);
-  comp_force(&c, REF_LOOP_SS_CLOSED, 0);
-  c.tgt   = 50;
-  c.tstep = 94;
-  ref_comp_sample(&c, 24, 1, 64, 1, 0);
-  check("last ramp skip e", get(&c, "e"), -64);
-  check("last ramp skip state", get(&c, "state"), REF_LOOP_CLOSED);
-  check("last ramp update skips", get(&c, "ss_skip"), 1);
-
-  // CLOSED with SKIP_EN clear never sets it
-  ref_comp_sample(&c, 48, 1, 64, 1, 0);
-  check("closed e", get(&c, "e"), -64);
-  check("closed without SKIP_EN", get(&c, "ss_skip"), 0);
-
-  // CLOSED with SKIP_EN set follows the margin of the accept cycle
-  c.cfg.skip_en = 1;
-  ref_comp_sample(&c, 72, 1, 64, 1, 0);
-  check("closed skip at the margin", get(&c, "ss_skip"), 1);
-  ref_comp_sample(&c, 96, 1, 63, 1, 0);
-  check("closed no skip inside the margin", get(&c, "ss_skip"), 0);
-  c.cfg.skip_margin = 1;
-  ref_comp_sample(&c, 120, 0, 1, 1, 0);
-  check("margin 1 at e -1", get(&c, "ss_skip"), 1);
-  ref_comp_sample(&c, 144, 0, 0, 1, 0);
-  check("margin 1 at e 0", get(&c, "ss_skip"), 0);
-
-  // OFF clears it
-  ref_comp_sample(&c, 168, 0, 1, 1, 0);
-  ref_comp_rail(&c, 180, 0);
-  check("rail stop clears", get(&c, "ss_skip"), 0);
+  // the hand-over clears the window
+  comp_start(&c, 0xFFFF, 64);
+  comp_ready(&c, 0);
+  c.window_sum = -5000;
+  c.window[3]  = -5000;
+  ref_comp_sample(&c, 24, -10, -640, 1, 0);
+  check("hand-over clears the window", get(&c, "window_sum"), 0);
 }
 
 static void test_comp_timeout(void)

@@ -155,6 +155,12 @@ package mrm_dpi_pkg;
     input int fp_holdoff
   );
   import "DPI-C" function void mrm_ref_comp_skip_margin(input int skip_margin);
+  import "DPI-C" function void mrm_ref_comp_share(
+    input longint cycle,
+    input int share,
+    input int period,
+    input int skip_k
+  );
   import "DPI-C" function void mrm_ref_comp_settle(
     input int settle_band,
     input int settle_count
