@@ -393,11 +393,9 @@ module mrm_top_checker
       if (itot_valid) begin
         mrm_ref_comp_itot(c, int'(itot), int'(cfg.rll), int'(cfg.ll_en), int'(cfg.ll_k));
         droop_exp_r <= int'(mrm_ref_comp_get("droop_held"));
-      end
-      if (share_valid) begin
-        mrm_ref_comp_share(c, int'(share), int'(cfg.period), int'(cfg.skip_k));
         droop_due_r <= c + LAT_DROOP + SAMPLE_SPACING + 16 + LAT_DUTY_MAX;
       end
+      if (share_valid) mrm_ref_comp_share(c, int'(share), int'(cfg.period), int'(cfg.skip_k));
       if (bank_change || (bank != bank_r && !closed_state(loop_state))) begin
         mrm_ref_comp_bank(c, int'(bank));
         bank_events++;
