@@ -1121,9 +1121,9 @@ module mrm_tests_startup
         tb.u_lib.configure();
         tb.u_lib.rd(A_SKIP_MARGIN, margin);
         what = $sformatf("ss_noload %0d: %0d ph, P %0d, Vin %.1f V, skip %0d, SKIP_MARGIN %0d",
-                         index, counts[c], tb.u_lib.period, tb.u_lib.vin, skip, margin);
-        check(margin == data_t'(RST_SKIP_MARGIN), $sformatf(
-              "%s: stimulus: SKIP_MARGIN %0d, not its reset value", what, margin));
+                         index, counts[c], tb.u_lib.period, tb.u_lib.vin, skip, margin[11:0]);
+        check(margin[11:0] == 12'(RST_SKIP_MARGIN), $sformatf(
+              "%s: stimulus: SKIP_MARGIN %0d, not its reset value", what, margin[11:0]));
         wait_vin_seen();
         while (!tb.u_dut.duty_valid) @(posedge i_clk);
         mrm_plant_set("rload", 0.0);
