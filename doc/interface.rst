@@ -187,8 +187,11 @@ Offset    Name               Access  Reset       Fields
 0x0A8     UV_CFG             RW      0x00040338  [9:0] UV_TH, signed error LSB, [23:16] UV_COUNT
 0x0AC     VINUV_CFG          RW      0x06407080  [15:0] VINUV_TH, [31:16] VINUV_HYST, Q12.4 of 5 mV
 0x0B0     HINT_CFG           RW      2           [3:0] HINT_MARGIN, periods
-0x0B4     SKIP_MARGIN        RW      64          [11:0] output-rule skip margin, e units
-                                                 (2^-7 mV), 1 to 4095
+0x0B4     SKIP_MARGIN        RW      0x00720010  [11:0] SKIP_MARGIN, fixed part of the
+                                                 output-rule margin, e units (2^-7 mV),
+                                                 1 to 4095, [23:16] SKIP_K, pulse gain
+                                                 of the margin, 2^-16 e units per
+                                                 1/64 A and clock count
 0x0C0+4p  CAL[p]             RW      0x08004000  [15:0] GAIN Q2.14, [27:16] OFFSET
 0x0E0+4p  OC_LIMIT[p]        RW      0xFFF       [11:0] raw overcurrent limit
 ========  =================  ======  ==========  ================================================

@@ -97,6 +97,8 @@ Load-line resistance RLL   u16       2^-10 mOhm
 Droop                      u17       filtered-error LSB (2^-7 mV)
 Loop error e and ed        s18       filtered-error LSB, positive when Vout is low
 Target offset tgt          s18       filtered-error LSB, target below the setpoint
+Flag window sum S          s22       filtered-error LSB, sum of 16 values of e
+Margin pulse term PT       u18       filtered-error LSB
 Coefficients ki b0..b2 g   s24       scaled by 2^-12
 Coefficients a1 a2         s24       scaled by 2^-22
 Integrator I               s36       Q2.34
@@ -361,11 +363,25 @@ sections 5.2 to 5.4 with it. The output lags the target by
 target lies below the setpoint). The target holds when T[n] is set or when
 lag exceeds the band ``B = max(16 x tstep, 1024)``, and otherwise moves by
 tstep towards zero without passing it. A target that is already zero stays
-zero. The update is the last closed-ramp update when its tgt is zero, T[n] is
-clear and -64 <= e[n] <= B, so that the output is at most one raw ADC code
-above its target when diode emulation is released. B is at least 8 mV, well inside the UV and OV
-thresholds, and wide enough that a bank with a slow integrator, which leaves a
-few millivolts of tracking error in diode emulation, still finishes the ramp.
+zero. The update is the last closed-ramp update when all of the following
+hold:
+
+* its tgt is zero;
+* T[n] is clear;
+* the output-rule flag F[n] of section 5.5.1 is clear;
+* e[n] <= B.
+
+The end of the closed ramp and the output rule take the same flag, so no band
+lies between them. Once the target has reached the setpoint, an output whose
+window mean stays the margin M or more above it keeps the loop in SS_CLOSED,
+the output rule
+skips while every switching phase is in discontinuous conduction, and the load
+discharges the output. SS_TIMEOUT bounds this wait. An output that does not
+come down in time, because another source holds it up or no load draws from
+it, stops the rail with SS_TIMEOUT instead of being handed to forced
+conduction. B is at least 8 mV, well inside the UV and OV thresholds, and wide
+enough that a bank with a slow integrator, which leaves a few millivolts of
+tracking error in diode emulation, still finishes the ramp.
 
 The hold keeps the target within reach of an output whose current is limited,
 and lets a pre-biased output above the setpoint come down at the rate of its
@@ -381,45 +397,61 @@ Update                     ``o_ss_skip``
 =========================  ================================================
 SS_OPEN                    Set when the raw error sample is zero or more
                            (Vout at or above Vref)
-SS_CLOSED                  Set when e[n] <= -SKIP_MARGIN
-CLOSED with SKIP_EN set    Set when e[n] <= -SKIP_MARGIN
+SS_CLOSED                  F[n] (section 5.5.1)
+CLOSED with SKIP_EN set    F[n]
 Any other                  Clear
 =========================  ================================================
 
-SKIP_EN and SKIP_MARGIN are the values of the accept cycle. The flag of the
-last closed-ramp update therefore holds into CLOSED until the first CLOSED
-update. In CLOSED with the error filter off (ERR_SHIFT 0) and the load line
-off, e moves in steps of 64, so every SKIP_MARGIN from 1 to 64 sets the flag at
-one ADC code (0.5 mV) above the target. A SKIP_MARGIN above 64 leaves a band
-between one code and the margin in which the output rule does not skip and
-the closed ramp, which ends only with the output at most one code above its
-target, does not end, so that a lightly loaded output can hold soft start
-until SS_TIMEOUT. At two codes (128) this was seen at 8 phases and light load.
+SKIP_EN, SKIP_MARGIN and the pulse term of the margin are the values of the
+accept cycle. F[n] is clear at
+the last closed-ramp update, so ``o_ss_skip`` is clear from the end of soft
+start until the first CLOSED update.
 
 In SS_OPEN the DPWM skips every pulse while the flag is set. This
 keeps a pre-charged output from being sunk through the low-side switches,
 and keeps a lightly loaded output from overcharging under open-loop duty. An
 output held above the window by another source keeps the loop in SS_OPEN with
-every pulse skipped. In SS_CLOSED and CLOSED the flag means that the output is
-at least SKIP_MARGIN above its target, and the DPWM skips a pulse on it only
-under the output rule of section 9.9, which needs every switching phase in
+every pulse skipped. In SS_CLOSED and CLOSED the flag means that the output
+lies on average at least the margin M above its target, and the DPWM skips a
+pulse on it only under the output rule of section 9.9, which needs every switching phase in
 discontinuous conduction. Diode emulation is released, and undervoltage
 counted (section 11.2), only in CLOSED.
 
 The duty of a lightly loaded phase in diode emulation is lower than the duty
 of continuous conduction, so when SKIP_EN is clear the last closed-ramp update
 is followed by a second preset that raises u to the measured output where it
-is lower. While the target climbs, P carries a share of u that belongs to the
-ramp rate, and it would leave with the ramp. The last closed-ramp update
-therefore also re-initializes the loop as a bank change does (section 5.8),
-with the u'[n] of the second preset, whatever SKIP_EN says, so that the
-integrator takes over the operating point.
+is lower.
 
 ``I[n] = sat((um[n] << 12) - (P[n] << 4), 36)`` when um[n] > u[n]
 
 With SKIP_EN set, with T[n] set, or with um[n] <= u[n], I is kept. The u of
 the loop after this preset is u'[n], which is um[n] where the preset acted and
 u[n] otherwise.
+
+The preset is needed where the closed ramp leaves the integrator far below the
+duty of the measured output. An output pre-biased above the setpoint comes
+down with every pulse skipped and reaches the end of the ramp with the duty
+near zero and no inductor current, and forced conduction at that duty would
+sink it to undervoltage. A phase that lags its target in continuous
+conduction is also helped. At 30 A per phase on one phase, lagging by 8 mV,
+the preset raises D from 4099 to 4502 and keeps the output within 10 mV of its
+target, against about 15 mV without it. Near light load the same preset steps the
+duty up. The inductor currents enter forced conduction from the zero valley of
+discontinuous conduction, so that at the duty of the measured output each
+phase carries half its ripple (about 8.8 A at 400 kHz) whatever its load. At
+two phases, 400 kHz, 5 A per phase, 10.8 V and a pre-bias of 0.7 V the preset
+raised D from 4301 to 4443 at the release, and the output peaked 10.55 mV above
+its target, against 7.49 mV with u kept. The update alone cannot tell these
+cases apart. Neither the sign of the window mean nor the conduction flags of
+the phases separate them, because at the end of the ramp the phases of the
+light case still carry the ramp current near the boundary of continuous
+conduction.
+
+While the target climbs, P carries a share of u that belongs to the ramp rate,
+and it would leave with the ramp. The last closed-ramp update therefore also
+applies the DC re-initialization of section 5.8, with the u'[n] of the second
+preset, whatever SKIP_EN says, so that the integrator takes over the operating
+point.
 
 Every update reports its u[n] and I[n] (``o_u``, ``o_integ``, I shown as
 I >>> 12) as the law computes them, before any preset or re-initialization
@@ -443,6 +475,152 @@ output capacitance during soft start (about 29 A at the reset value with
 4 mF), which, with the load, must stay below the overcurrent limits of the
 phases that start. VREF and SS_STEP must not be written during soft start. A
 write there takes effect at the next update as a step.
+
+5.5.1 Output-rule flag
+~~~~~~~~~~~~~~~~~~~~~~
+
+The output rule of section 9.9 and the end of the closed ramp take one flag
+F[n]. It compares the mean of e over the last 16 updates of the closed states
+(1.6 us at 10 MS/s, about one switching period) with a margin M that is
+SKIP_MARGIN plus about one pulse of the present load. A skipped pulse removes
+the charge of one pulse from the output, so a margin below one pulse would
+let the rule and the loop cycle, and a flag on a single sample would be set
+by ripple and noise while the output sits on its target (section 5.5.2).
+
+The window holds 16 entries w[0] to w[15] of the e format (s18), w[0] the
+newest, and their exact sum S (s22). Each SS_CLOSED and CLOSED update n forms
+
+``S[n] = S[n-1] + e[n] - w[15]``
+
+``F[n] = (S[n] + (M[n] << 4) <= 0) and (e[n] <= 0)``
+
+so that F[n] is set when the mean S[n] / 16 is -M[n] or less and the newest
+sample does not lie below the target. The comparison is exact, with no
+division or rounding. At the end of the update, in the cycle of
+``o_duty_valid``, the window shifts by one entry and w[0] takes e[n]. The
+newest-sample term clears the flag at the first update whose sample shows the
+output below its target, so that the lag of the window cannot hold a skip
+through a falling output.
+
+The window changes only as listed below.
+
+==============================================  ==============================================
+Event                                           Window
+==============================================  ==============================================
+Reset, OFF                                      Every entry and S are zero
+Update in WAIT or SS_OPEN                       Every entry and S are zero
+Hand-over update                                Every entry and S are zero, as e[n] and e[n-1]
+                                                are zeroed by the hand-over preset
+SS_CLOSED or CLOSED update                      Shifts in e[n] and keeps S[n]
+Interrupted update (section 5.5)                No change
+==============================================  ==============================================
+
+The window therefore runs on through the change from SS_CLOSED to CLOSED,
+bank changes, commits, the second preset and the fast path, and in CLOSED
+whatever SKIP_EN says, so that a write of SKIP_EN from 0 to 1 in CLOSED finds
+a full window. The first SS_CLOSED update has S[n] = e[n], so that its flag is
+set only when e[n] <= -16 x M[n], and the window fills over the next 15
+updates.
+
+The margin is
+
+``M[n] = SKIP_MARGIN + PT``
+
+``PT = (min(q, 65535) * P * SKIP_K) >> 16`` (u18)
+
+where q is the sharing quotient of section 6.2 (the current of one phase at
+full weight, 1/64 A) and P the PERIOD register. PT is zero after reset and in
+OFF. In every other state it is recomputed from each ``o_share_valid`` with
+the P and SKIP_K of that cycle, and it is presented from the third cycle after
+the strobe. An update takes SKIP_MARGIN and PT in its accept cycle, so M[n] is
+u19. One pulse of a phase carrying I in discontinuous conduction raises the
+output by I x T / C, which is ``q * P / 720`` e units for C = 4 mF at 360 MHz.
+The reset SKIP_K of 114 (2^16 x 1.25 / 720) sets PT to 1.25 pulses of that
+capacitance, and SKIP_K scales with 1 / C for another output capacitance.
+SKIP_K of zero leaves the margin at SKIP_MARGIN. SKIP_MARGIN is u12 in e units
+(2^-7 mV), writes of 1 to 4095 are taken, and its reset value is 16
+(0.125 mV).
+
+5.5.2 Flag margin
+~~~~~~~~~~~~~~~~~
+
+The flag must stay clear while the integrator holds the output on its target,
+and must set within about one pulse when the output rises above it. The
+figures below are computed for the plant (100 nH per phase, 4 mF, 0.1 mOhm
+ESR, 0.75 V out, 10.8 to 13.2 V in) in steady discontinuous conduction, with
+the pulses of the switching phases spaced by their slots. A phase carrying I
+at period T delivers Q = I x T in each pulse, with a peak current
+
+``Ipk = sqrt(2 Q (Vin - Vout) Vout / (L Vin))``
+
+and conducts for ``Ipk L Vin / ((Vin - Vout) Vout)``. It enters continuous
+conduction above ``Ib = Vout (1 - Vout / Vin) T / (2 L)``, 8.7 to 8.8 A at
+400 kHz and 3.5 A at 1 MHz, where the rule is off. The window ADC samples
+every 100 ns and rounds to 0.5 mV, and the plant adds Gaussian noise of
+0.3 LSB rms before the rounding, so that one sample carries about 0.42 LSB rms
+and a 16-update mean about 0.10 LSB rms from the ADC alone. The filter of
+section 4.4 passes the sample unchanged at the reset ERR_SHIFT of 0.
+
+The table below gives, for 0.3 to 5 A per phase at 400 kHz and 0.3 to 2 A at
+1 MHz, the peak-to-peak output ripple and how often a flag would be set at a
+period start by ripple and ADC noise alone, with the mean output on its
+target. The decision uses the newest update whose sample is at least 20
+cycles old. Each rate is the mean over the phases and sampling offsets, with
+the rate of the worst phase in brackets.
+
+======  ==============  ====================  ====================  =====================
+Phases  Ripple (mV)     One sample, 1 code    One sample, 2 codes   16-update mean,
+                                                                    quarter code
+======  ==============  ====================  ====================  =====================
+1       0.21 to 1.84    2.1 % (4.5 %)         0 (0)                 0.5 % (1.6 %)
+2       0.21 to 1.29    1.9 % (4.3 %)         0 (0)                 1.6 % (4.9 %)
+4       0.19 to 1.16    8.7 % (23.3 %)        0 (0)                 2.7 % (5.8 %)
+8       0.17 to 0.93    23.3 % (67.5 %)       0.1 % (1.0 %)         2.2 % (5.3 %)
+======  ==============  ====================  ====================  =====================
+
+The single sample at one code, the rule of release 1.1, is set at 23 % of
+the period starts at 8 phases, 400 kHz and 5 A per phase, and each skip there
+removes a whole pulse (12.5 uC, 3.1 mV), which the loop makes up with wider
+pulses. The output then sat 0.5 to 0.75 mV low. The loop adds a wander of its
+own to the ripple. In the closed loop at that point, with the rule held off,
+the 16-update mean of e has a standard deviation of about 0.35 codes, three
+times the ADC figure, and reaches one code below the target about once in a
+hundred updates. A fixed margin of a quarter, one or two codes of mean still
+let the rule skip there, and the output then dipped by a pulse, the loop
+overshot by about a pulse, and the rule skipped again, so that the output
+cycled about the target at the switching frequency with a mean error of up to
+0.5 mV. A margin above one pulse (4 mV at 8 codes) stopped the cycle, with
+the mean error within 0.02 mV.
+
+At light load a small margin is needed instead. When the integrator gives
+more duty than discontinuous conduction needs, after a load step down or the
+preset of continuous conduction, the rule skips until the window mean falls
+below the margin, and each pulse that follows lifts the output by its own
+charge, so the output is held near the margin plus half a pulse until the
+integrator has wound down at ki x e. At 0.3 A on one phase at 1 MHz the
+integrator takes several milliseconds, a pulse at its duty lifts the output
+about 0.75 mV, and a margin of 4 mV held the output 4 mV high, one code
+0.7 mV high and a quarter code about 0.4 mV high.
+
+A margin that follows the pulse of the present load meets both. PT is
+1.25 pulses, 3.9 mV at 8 phases, 400 kHz and 5 A per phase, and 0.09 mV at
+0.3 A on one phase at 1 MHz, where SKIP_MARGIN dominates. The ripple and the
+noise set F[n] at the rates of the last column of the table only where the
+margin is a quarter code, at the lightest loads, and a skip there removes a
+pulse smaller than the margin.
+
+The rise is caught as follows. An output that rises at s codes per update
+past its target plus the margin sets F[n] after k updates with
+``s k (k + 1) / 2 >= M / 4`` codes. Under the preset of continuous conduction
+at 8 phases, 400 kHz and 5 A per phase, each phase delivers about 8.8 A against
+5 A, the output rises at 7.6 mV/us (1.5 codes per update), and PT is 6.9 mV
+at 8.8 A per phase. The loop alone holds this overshoot to about 4 mV in the
+start-up tests, so the rule does not act there. At light load the margin is
+a fraction of a millivolt, and F[n] sets within two updates of a rise of a
+pulse. The rule then skips at each period start while every switching phase
+is in discontinuous conduction, and the pulses already under way end on their
+own, so the overshoot is bounded by the margin, about 1.25 pulses, and one
+more pulse.
 
 5.6 Fast path
 -------------
@@ -1322,8 +1500,8 @@ The output rule skips the period of phase p when all of the following hold in
 the cycle before its period start.
 
 * Skip mode is on and the loop is SS_CLOSED or CLOSED.
-* ``i_ss_skip`` is high, so the output is at least SKIP_MARGIN above its
-  target (section 5.5).
+* ``i_ss_skip`` is high, so the output lies on average at least the margin M
+  above its target (section 5.5.1).
 * Phase p is not in RAMP_IN (``i_ramp_in[p]`` low).
 * Every phase of the switching set of the master period, p included, has its
   discontinuous-conduction flag set.
@@ -1350,7 +1528,7 @@ A period that the output rule skips is TRI throughout, and
 (section 8.6). The rule bounds an overshoot to about one pulse while the
 integrator moves from the preset of continuous conduction down to the duty of
 discontinuous conduction, and the integrator keeps integrating, so the mean
-output is still regulated.
+output is still regulated. Section 5.5.2 gives the figures.
 
 10 Hint Scheduler
 =================
