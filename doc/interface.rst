@@ -94,7 +94,7 @@ has no effect. SLVERR is given, with no effect, in the cases below.
 
 * A write to a read-only register.
 * A write of a value outside the range of a field that has one (PERIOD,
-  N_CFG, N_MIN, EST_K, SKIP_MARGIN, SETTLE_BAND, SETTLE_COUNT).
+  N_CFG, N_MIN, EST_K, SKIP_MARGIN, SETTLE_BAND, SETTLE_COUNT, LL_K).
 * A write to a command register (COEF_COMMIT, HINT_CMD, HINT_CANCEL, TIME_HI)
   with any byte strobe clear.
 * A COEF_COMMIT while a commit is pending.
@@ -119,7 +119,13 @@ A rail cause latches in the cycle RAIL_EN is written   RAIL_EN is cleared
 HINT_EVENT read while an event is logged               The read pops the oldest event; the new one is kept
 HINT_CMD or HINT_CANCEL while the table fires or       Handled one per cycle in the order the table takes
 retires a hint                                         them; each hint still gets exactly one outcome
-COEF_COMMIT and a bank change at one update boundary   One re-initialization with the committed bank
+COEF_COMMIT and a bank change at one update boundary   One shift, to the g of the bank active after the
+                                                       boundary (Block Specification, section 5.8)
+BANK_MAP write that changes the bank of the present    A bank change, raised by the phase manager and
+switching count                                        judged like any other (Block Specification,
+                                                       sections 5.8 and 8.3)
+Shadow coefficient write while a commit is pending     Changes the shadow set only. The commit keeps the
+                                                       set taken in the cycle of its own write
 TIME_LO read capture and TIME_HI read                  TIME_HI returns the high word captured by the most
                                                        recent TIME_LO read
 =====================================================  ===================================================
@@ -151,7 +157,8 @@ Offset    Name               Access  Reset       Fields
 0x018     VREF               RW      9600        [15:0] reference, 78.125 uV
 0x01C     SS_STEP            RW      0x00400040  [15:0] ramp step per update, Q0.16,
                                                  [31:16] SS_TIMEOUT, in 256 updates
-0x020     RLL                RW      0           [15:0] load line, 2^-10 mOhm
+0x020     RLL                RW      0           [15:0] load line, 2^-10 mOhm,
+                                                 [19:16] LL_K, droop filter (0 to 10)
 0x024     BANK_MAP           RW      0           [2n-1:2n-2] bank for n switching phases
 0x028     COEF_COMMIT        CMD     0           Write [1:0] bank to commit. Read [8] PENDING
 0x030     COEF_KI            RW      0           [23:0] shadow ki

@@ -87,6 +87,8 @@ Calibrated current         s16       1/64 A
 Average accumulator        s24       calibrated LSB with 8 fraction bits
 Raw average                u16       Q12.4 of the raw code
 Total current              s20       1/64 A
+Droop filter state xf      s31       1/64 A with 11 fraction bits
+Filtered total current     s20       1/64 A
 Error sample               s10       0.5 mV, Vout minus the reference
 Filtered error             s16       Q10.6 of the error sample
 Vin sample                 u12       5 mV
@@ -193,21 +195,61 @@ accepted in every loop state.
 An update takes the droop, FF, reciprocal RV, truncation flag, loop state and
 every configuration value it uses (VREF, SS_STEP, SS_TIMEOUT, SKIP_EN,
 SKIP_MARGIN, DUTY_MIN, DUTY_MAX and the fast-path settings) in the cycle in
-which its sample is accepted. An
-FF or RV strobed in cycle t is used by samples accepted in cycle t + 1 or
-later. The droop of a total-current update strobed in cycle t is used by
-samples accepted in cycle t + 4 or later, and an earlier sample uses the droop
-before it. The new duty leaves the compensator with ``o_duty_valid`` at most
-18 cycles after the sample is accepted, so that the time from the ADC strobe
-at the block port to the duty register of the DPWM is at most 20 cycles.
+which its sample is accepted. An FF or RV strobed in cycle t is used by
+samples accepted in cycle t + 1 or later. The droop of a total-current update
+strobed in cycle t is used by samples accepted in cycle t + 4 or later, and an
+earlier sample uses the droop before it. That droop takes RLL, LL_EN and LL_K
+from cycle t. The new duty leaves the compensator with ``o_duty_valid`` at
+most 18 cycles after the sample is accepted, so that the time from the ADC
+strobe at the block port to the duty register of the DPWM is at most 20
+cycles.
 Every term that uses only past samples is computed after the previous update.
 
 5.2 Loop error and droop
 ------------------------
 
-At every total-current update the droop is recomputed and then held.
+The droop is computed from the total current through a first-order low-pass
+filter, so that the setpoint does not follow the inductor-current swings of a
+fast-path pulse or a release ring. At every total-current update m the filter
+state xf and the droop are recomputed and then held until the next update.
+With k = LL_K,
 
-``droop = LL_EN ? min(rnd(RLL * max(itot, 0), 9), 2^17 - 1) : 0``
+``x[m] = LL_EN ? itot[m] : 0``
+
+``xf[m] = xf[m-1] + (((x[m] << 11) - xf[m-1]) >>> k)``
+
+``ifl[m] = rnd(xf[m], 11)``
+
+``droop[m] = min(rnd(RLL * max(ifl[m], 0), 9), 2^17 - 1)``
+
+The difference inside the shift is exact (s32). Each update moves xf towards
+x << 11 and never past it, so xf stays between its previous value and the
+input, needs no saturation, and ifl fits s20. The time constant of the filter
+is tau = 2^k x T, where T is the master period (P clock counts).
+
+The filter is exactly unity at DC. For an input held at x, ifl reaches x after
+a finite number of updates and stays there. From above, xf falls by at least
+one LSB per update until it equals x << 11. From below, it stops at most
+2^k - 1 LSB short of x << 11, which is less than half an LSB of ifl because k
+is at most 10. The droop of a steady load, and so the static load line, is
+therefore that of the unfiltered current, with no dead band or bias. At k = 0
+xf is x << 11 after every update and ifl equals x, so the current passes
+through unfiltered.
+
+xf resets to zero with the block and is kept in every loop state. While no
+phase switches the total current is zero, and xf decays to zero. LL_K, LL_EN
+and RLL are taken with the total-current strobe (section 5.1), and a write of
+each has the effect below.
+
+=============  ===============================================================
+Write          Effect
+=============  ===============================================================
+LL_K           Changes the time constant from the next update. xf keeps its
+               value, because its 11 fraction bits do not depend on k
+LL_EN          Changes the filter input, so the droop moves to its new value
+               with the time constant of the filter (in one update at k = 0)
+RLL            Scales the droop from the next update, as a step
+=============  ===============================================================
 
 The deviation of update n from the load-line setpoint (Vref - RLL x I) is
 
@@ -248,14 +290,22 @@ integrator freezes in any of these cases:
 
 An update is high when its Draw exceeds DUTY_MAX or its u is at the positive
 limit 2^23 - 1. It is low when its Draw is below DUTY_MIN or when its onepu
-is zero or less (section 5.4). Skip mode adds no low case, because the
-short-pulse carry of section 9.9 delivers every on-count below MIN_ON, so a
-lower u still lowers the charge. The flags of update n stand through any
+is zero or less (section 5.4). No other low case exists in any mode. The
+short-pulse carry of section 9.9 delivers every on-count below MIN_ON with
+diode emulation on or off, so a lower u lowers the delivered charge down to a
+duty of zero, and DUTY_MIN and DUTY_MAX are the true limits of the actuator
+as long as DUTY_MAX x P <= (P - MIN_OFF) x 65536 at every period in use.
+A larger DUTY_MAX is not flagged, and the integrator can then wind up
+against the on-count limit of section 9.3, so the settings must keep this
+bound.
+The flags of update n stand through any
 re-initialization at its end, the hand-over preset clears them, and OFF clears
 them.
 
 Protection keeps, for every phase p, a truncation run flag. A cycle in which
-``i_truncated[p]`` is high sets it. A period start of p (``i_period_start[p]``)
+``i_truncated[p]`` is high sets it. The DPWM pulses ``i_truncated[p]`` for a
+truncated pulse and for a period skipped for overcurrent (section 9.5), so a
+held period sets it too. A period start of p (``i_period_start[p]``)
 clears it when ``i_truncated[p]`` was high in no cycle from the previous
 period start of p up to and including this one. It is cleared in every cycle
 in which p is not in the switching set, and this clear wins over a set. Each rule takes effect in the
@@ -334,7 +384,10 @@ ramp r, limited to 65536, and gives
 
 An SS_OPEN update is the hand-over update when RV is valid and its raw error
 sample is inside the window ADC's range (above -512 and below 511), or when r
-has reached 65536 and the raw sample is below zero. The first open-ramp update
+has reached 65536 and the raw sample is below zero. The second case does not
+test RV. The loop leaves WAIT only with RV valid, and RV becomes not valid
+only after a write of VREF, which must not come during soft start. After such
+a write the hand-over preset uses the RV last accepted. The first open-ramp update
 can be the hand-over update (an output pre-biased inside the window), and the
 loop then goes from WAIT to SS_CLOSED in the cycle of its ``o_duty_valid``. It gives its ramp duty,
 and then the loop is preset. Below Vref the first closed update continues the
@@ -464,9 +517,11 @@ the cycle the loop leaves OFF, the sample of the last closed-ramp update
 included. When a sample accepted outside OFF and CLOSED brings the count to
 exactly SS_TIMEOUT x 256, it raises ``o_ss_timeout`` for one cycle, the cycle
 after the accept, and protection latches the rail cause SS_TIMEOUT (section
-11.2). SS_TIMEOUT is read in each accept cycle, so a value written below the
-present count takes effect at the next soft start. An SS_TIMEOUT of
-zero never times out. The reset value, 64, allows 16,384 updates (1.64 ms),
+11.2). The count is u24 and saturates at 2^24 - 1. SS_TIMEOUT is read in each
+accept cycle, so a value written below the present count takes effect only at
+the next soft start, and that soft start is then bounded by nothing. SS_TIMEOUT
+must therefore not be written during soft start, like VREF and SS_STEP. An
+SS_TIMEOUT of zero never times out. The reset value, 64, allows 16,384 updates (1.64 ms),
 which covers the ramp at the reset SS_STEP, the wake of the slowest stage and
 the discharge of a 0.9 V pre-bias by a light load. An output that another
 source holds above the target, or an output held in current limit through
@@ -537,9 +592,9 @@ u19. One pulse of a phase carrying I in discontinuous conduction raises the
 output by I x T / C, which is ``q * P / 720`` e units for C = 4 mF at 360 MHz.
 The reset SKIP_K of 114 (2^16 x 1.25 / 720) sets PT to 1.25 pulses of that
 capacitance, and SKIP_K scales with 1 / C for another output capacitance.
-SKIP_K of zero leaves the margin at SKIP_MARGIN. SKIP_MARGIN is u12 in e units
-(2^-7 mV), writes of 1 to 4095 are taken, and its reset value is 16
-(0.125 mV).
+SKIP_K is u8 and every value from 0 to 255 is taken. SKIP_K of zero leaves
+the margin at SKIP_MARGIN. SKIP_MARGIN is u12 in e units (2^-7 mV), writes of
+1 to 4095 are taken, and its reset value is 16 (0.125 mV).
 
 5.5.2 Flag margin
 ~~~~~~~~~~~~~~~~~
@@ -609,15 +664,19 @@ noise set F[n] at the rates of the last column of the table only where the
 margin is a quarter code, at the lightest loads, and a skip there removes a
 pulse smaller than the margin.
 
-The rise is caught as follows. An output that rises at s codes per update
-past its target plus the margin sets F[n] after k updates with
-``s k (k + 1) / 2 >= M / 4`` codes. Under the preset of continuous conduction
+The rise is caught as follows. An output that sits on its target, with the
+window at zero, and then rises at s codes per update sets F[n] after k updates,
+counted from the start of the rise, with ``s k (k + 1) / 2 >= M / 4`` codes
+(M in e units). Under the preset of continuous conduction
 at 8 phases, 400 kHz and 5 A per phase, each phase delivers about 8.8 A against
 5 A, the output rises at 7.6 mV/us (1.5 codes per update), and PT is 6.9 mV
 at 8.8 A per phase. The loop alone holds this overshoot to about 4 mV in the
 start-up tests, so the rule does not act there. At light load the margin is
-a fraction of a millivolt, and F[n] sets within two updates of a rise of a
-pulse. The rule then skips at each period start while every switching phase
+a fraction of a millivolt. A step of one pulse at the integrator's duty from
+an output on its target (0.75 mV at 0.3 A on one phase at 1 MHz, M of 28)
+sets F[n] after 4 to 7 updates, as the ADC rounds the step to one or two
+codes. An output that the rule already holds near the margin has its window
+near -16 x M, and there F[n] sets within two updates of the next pulse. The rule then skips at each period start while every switching phase
 is in discontinuous conduction, and the pulses already under way end on their
 own, so the overshoot is bounded by the margin, about 1.25 pulses, and one
 more pulse.
@@ -710,21 +769,81 @@ add up in one direction. The comp bench measures both figures.
 
 Four banks each hold ki, b0, b1, b2, a1, a2 and g, where g is the DC gain of
 P from e (``(b0 + b1 + b2) / (1 + a1 + a2)``, scaled like b0). Software writes a
-shadow set and commits it to one bank with a single write. The active bank is
-the one that the phase manager selects from BANK_MAP for the switching phase
-count. The loop runs its law in SS_CLOSED and CLOSED, the closed states.
+shadow set and commits it to one bank with a single write. The commit takes
+all seven shadow values in the cycle of its COEF_COMMIT write, and shadow
+writes while it is pending change only the shadow set. The active bank is the
+one that the phase manager selects from BANK_MAP for the switching phase
+count. The phase manager raises a bank change whenever the switching count,
+or the bank that BANK_MAP gives for it, changes (section 8.3), so a BANK_MAP
+write that changes the bank of the present count is a bank change like any
+other. The loop runs its law in SS_CLOSED and CLOSED, the closed states.
 
 A request (a bank change ``i_bank_change``, or a commit) is judged by the loop
 state in its own cycle. A request in a closed state in cycle t takes effect at
 the end of the first update whose sample is accepted after cycle t, once that
-update has given its duty. Several requests before one boundary give one
-re-initialization. In any other state a request takes effect in the cycle
-after it, and an update that is already under way when the loop leaves the
-closed states applies nothing. A commit to a bank that is not active only
-writes the bank. A bank change, or a commit to the active bank, in a closed
-state re-initializes the state from update n so that the duty does not step
-while the error is steady. The integrator is moved only within its freeze
-rules, and P takes the rest.
+update has given its duty. Several requests before one boundary take effect
+together. In any other state a request takes effect in the cycle after it, and
+an update that is already under way when the loop leaves the closed states
+applies nothing. A commit to a bank that is not active only writes the bank.
+Requests still pending when the loop leaves the closed states apply at once
+with no shift. A commit while one is pending is ignored, and the register
+file refuses it. At the hand-over update the loop is not yet closed, so a
+request judged there applies at once and the hand-over preset stands.
+
+Only the updates of the closed states read the coefficients. Because a
+request in a closed state takes effect only at an update boundary, every
+closed update runs one bank from its accept to its duty, and the past terms
+of the next update are computed with the bank that is active after the
+boundary. The updates of OFF, WAIT and SS_OPEN read no coefficient, and the
+hand-over preset sets P and both histories to zero (section 5.5), so a change
+before or during the hand-over update leaves no DC part of P to shift.
+
+A bank change, or a commit to the active bank, in a closed state shifts the DC
+part of P into the new bank at the end of update n, so that the duty does not
+step while the error is steady. The histories of P and e are kept. Both P taps
+move by the change of the DC part and the integrator by the opposite amount.
+The transient part of P, which the old bank built from a recent change of e,
+stays in P and decays with the poles of the new bank. g_old is the g of the
+coefficients that ran update n, and g_new the g of the bank that is active
+after the boundary (the committed g for a commit to the active bank).
+
+``gd = g_new - g_old`` (s25)
+
+``d = term(gd, e[n], 4)`` (P units)
+
+``P0 = P[n] + d``, ``P1 = P[n-1] + d``, ``Is = I[n] - (d << 4)``
+
+These sums are exact. The shift sets P[n] = P0, P[n-1] = P1 and I[n] = Is,
+unless one of the conditions below holds, and then nothing moves.
+
+* d is zero.
+* P0 or P1 lies outside s32, or Is outside s36.
+* The fast path is active after update n.
+* d is negative, so that I would rise, and update n is high or T[n] is set.
+* d is positive, so that I would fall, and update n is low.
+
+These are the freeze rules of the integrator (section 5.3) applied to the
+direction of the shift. e[n] and e[n-1] are kept in every case, and the high
+and low flags of update n stand. I + (P[n] << 4) is the same before and after,
+so the u that the loop continues from is u[n] bit for bit whether the shift
+applies or not, also while the truncation freeze or a clamp holds the
+integrator. A withheld shift leaves
+the DC part of P to settle to g_new x e through the new bank's own recursion.
+A change to a bank with the same g, which includes the active bank with
+unchanged coefficients, moves nothing and only changes the coefficients that
+update n + 1 runs. A bank change and a commit that meet at one boundary give
+one shift, with the g_new of the bank that is active after the boundary.
+
+Update n + 1 then runs the law with the new coefficients. With e steady and P
+at its DC value g_old x e, P stays at g_new x e, and u[n + 1] differs from u[n]
+only by the integrator's increment and the roundings of g and of the P
+recursion.
+
+The last closed-ramp update (section 5.5) uses a DC re-initialization
+instead, which also moves the transient part of P into the integrator.
+Here u'[n] is the u'[n] of the second preset of section 5.5, I[n] is the
+integrator after that preset, and g is the g of the bank that is active after
+the boundary.
 
 ``Pdc = sat(term(g, e[n], 4), 32)``
 
@@ -737,22 +856,9 @@ is active after update n
 ``I[n] = I'``, ``P[n] = P[n-1] = sat(((u'[n] << 12) - I') >>> 4, 32)``,
 ``e[n-1] = e[n]``
 
-Here u'[n] is u[n], or the u'[n] of the second preset of section 5.5 when the
-re-initialization meets it at the last closed-ramp update, and I[n] in the
-limits is the integrator after that preset. When I' equals Ir,
-P is Pdc. At the hand-over update the loop is not yet closed, so a request
-judged there applies at once and the hand-over preset stands.
-
-Every bank change request re-initializes in a closed state, even to the bank
-that is already active. Requests still pending when the loop leaves the
-closed states apply at once without re-initialization. A commit while one is
-pending is ignored, and the register file refuses it.
-
-Update n + 1 then runs the law with the new coefficients. With a steady e and
-I' = Ir its u differs from u'[n] only by the integrator's increment and the
-rounding of g. A bank change and a commit that meet at one boundary give one
-re-initialization with the coefficients of the bank that is active after the
-boundary.
+When I' equals Ir, P is Pdc. A bank change or a commit that meets the last
+closed-ramp update at one boundary takes no shift of its own, because the DC
+re-initialization already sets P from the g of the new bank.
 
 5.9 Fast-path settings
 ----------------------
@@ -842,6 +948,80 @@ so that enabling a trigger alone gives a bounded pulse. SETTLE_BAND resets to
 256 and SETTLE_COUNT to 25. A write of FP_SETTLE with either field outside its
 range is refused. The fast path carries load steps only. A load release is
 left to the voltage loop.
+
+5.10 Droop-filter settings
+--------------------------
+
+Unfiltered (LL_K = 0), the setpoint follows the sensed phase current. After a
+load release the phase current lies below the load while the output gives back
+its overshoot, so the setpoint rises past the load line, and each fast-path
+pulse then swings the current and the setpoint with it. With the load line on
+and the fast path enabled the level trigger entered 37 to 47 times after a
+release (``top_fp_release_*_ll1_*``). LL_K sets how far the droop follows such
+a swing.
+
+A fast-path pulse of eight phases raises the total current by about 270 A
+(dI) within one total-current update. The phases can lower it again no faster
+than N x Vout / L (8 x 0.75 V / 100 nH, 60 A/us), so the filter input carries
+the excursion as a falling series of samples, one per master period T, from
+the one that sees the whole pulse.
+
+``s_i = max(dI - 60 A/us x i x T, 0)``, i = 0, 1, 2, ...
+
+With fewer phases the pulse and the rate of fall shrink together, so the
+series is no longer and no larger. Each sample moves xf by at most its own
+excursion over 2^k, so one pulse moves the droop by at most RLL x S / 2^k,
+where S is the sum of the s_i. The first term alone, 270 A x RLL / 2^k, is the
+step at the update that sees the pulse (54 mV / 2^k at 0.2 mOhm, RLL 205).
+
+The criterion is that one fast-path pulse moves the droop by no more than the
+smallest SETTLE_BAND, 1 mV (128 e units). The pulse then neither clears the
+settle count of the slope trigger nor adds more than 1 mV to the e that the
+level trigger compares with FP_ENTRY (at least 20 mV), so a pulse cannot trip
+the next one through the setpoint. It needs
+
+``2^k >= RLL x S / 1 mV``, that is ``tau >= RLL x S x T / 1 mV``
+
+S x T is 975 A us at 400 kHz (S = 390 A), 900 A us at 500 kHz, 787.5 A us at
+800 kHz and 750 A us at 1 MHz (S = 750 A), so at 0.2 mOhm the time constant
+must be at least 195 us at 400 kHz and 150 us at 1 MHz. S x T grows with the
+period, so the smallest time constant at which the fast path may run with the
+load line on, at every frequency from 400 kHz to 1 MHz, is 195 us at
+0.2 mOhm. It scales with RLL.
+
+The bound and the largest movement of the droop of section 5.2 for one pulse
+on a steady 120 A at 0.2 mOhm, computed bit for bit, are listed below.
+
+====  ==========================  ==========================  ==========================
+k     400 kHz (P = 900)           500 kHz (P = 720)           1 MHz (P = 360)
+====  ==========================  ==========================  ==========================
+5     80 us, 2.44 mV, 2.38 mV     64 us, 2.82 mV, 2.68 mV     32 us, 4.69 mV, 4.30 mV
+6     160 us, 1.22 mV, 1.21 mV    128 us, 1.41 mV, 1.38 mV    64 us, 2.35 mV, 2.24 mV
+7     320 us, 0.61 mV, 0.61 mV    256 us, 0.70 mV, 0.70 mV    128 us, 1.17 mV, 1.15 mV
+8     640 us, 0.30 mV, 0.30 mV    512 us, 0.35 mV, 0.35 mV    256 us, 0.59 mV, 0.58 mV
+====  ==========================  ==========================  ==========================
+
+Each entry gives tau, the bound RLL x S / 2^k and the movement. The
+recommended LL_K at 0.2 mOhm is 7 at 400 kHz (tau 320 us) and 8 at 1 MHz
+(tau 256 us). At any other period the smallest k with 2^k >= RLL x S / 1 mV
+applies (7 at 500 kHz and at 800 kHz). Because k counts master periods, a
+setting made for 400 kHz is 2.5 times shorter at 1 MHz and must be raised
+when the period is lowered. The register file does not enforce the minimum,
+because it depends on RLL and PERIOD. With both fast-path triggers off any k
+in the range may be used, and k = 0 gives the unfiltered droop.
+
+The filter delays the load line after a real load change as well. The droop
+comes within 0.05 mV of its final value about tau x ln(RLL x dI / 0.05 mV)
+after a change dI, 6.5 tau for 40 to 200 A at 0.2 mOhm (2.08 ms at 400 kHz
+and k = 7, 1.66 ms at 1 MHz and k = 8), and a static-accuracy measurement with
+the load line on starts its window after that. The fast path still acts on the
+real undershoot of a load step, because the setpoint moves down only slowly.
+
+LL_K is the field RLL[19:16]. Its reset value is 0, and its range is 0 to 10.
+The 11 fraction bits of xf keep the shortfall of section 5.2 below half an LSB
+up to k = 10, and 10 covers a load line of 1.3 mOhm at 1 MHz by the rule
+above. A write of RLL with LL_K
+above 10 is refused, and neither field changes.
 
 6 Divider
 =========
@@ -1030,8 +1210,8 @@ than DWELL ticks later. The mode change never removes phases in one step,
 which a user expects because the estimate may lag a load that fixed mode was
 carrying.
 
-8.6 Current balance
--------------------
+8.6 Current balance and ramps
+-----------------------------
 
 The balance loop runs at every sharing-quotient update (``i_share_valid``)
 with the quotient S and the averages in that cycle. A phase integrates when it
@@ -1058,12 +1238,110 @@ every ON phase. The trim of an ON phase is
 where ``pterm = (BAL_KP * err) >>> 10`` for an integrating phase and zero for
 a frozen one. A phase in RAMP_IN or RAMP_OUT holds its accumulator and has
 ``trim = clamp(tacc >>> 8, -BAL_LIM, BAL_LIM)``. The trims of switching phases
-change only at a balance update, all together, at most 32 cycles after
-``i_share_valid``. A phase that leaves the switching states has its
+change only at a balance update, all together, in cycle t + 26 for an
+``i_share_valid`` in cycle t. A phase that leaves the switching states has its
 accumulator and trim cleared within two cycles. A truncation in the cycle
 before ``i_share_valid`` counts for that update, and ``i_fast`` is taken in the
 cycle of ``i_share_valid``. An ``i_output_skip`` pulse counts for the update
 whose ``i_share_valid`` comes in the same cycle or later, and for no other.
+
+A phase that joins or leaves moves its current by a ramp step A added to its
+on-count product (section 9.3), so that its current follows its weight over
+its ramp in every mode, with the balance loop on or off. The balance loop
+alone cannot do this, because a trim is at most BAL_LIM and the ramping
+phases hold theirs. A is a feed-forward term. One count of on-time moves the
+current of a 100 nH phase by Vin / (360 MHz x 100 nH), 0.333 A at 12 V, so
+one ampere per period takes 3 counts at 12 V.
+
+At every total-current update (``i_itot_valid``), with itot and the number N
+of phases in the switching set of the phase manager in that cycle
+(``i_n_switching``), the share q (1/64 A) and the two steps (on-counts with
+16 fraction bits, u22) are
+
+``q = (N == 0) ? 0 : (max(itot, 0) * RCP[N] + 2^15) >> 16``
+
+``R_OUT = min(384 * q, 2^22 - 1)``
+
+``R_IN = min((3511 * q + 4) >> 3, 2^22 - 1)``
+
+with RCP of the table above. R_OUT moves one eighth of the share per period
+and R_IN one seventh (3511 / 8 is 3 x 2^16 / (64 x 7) rounded), because a
+phase in RAMP_OUT starts eight periods with a weight of 1 or more, and a
+phase in RAMP_IN starts seven before it reaches ON (each of its period starts
+raises the weight, from 1). q, R_OUT and R_IN reset to zero, and the values
+of an update strobed in cycle t hold from cycle t + 3.
+
+The DPWM forms the steps from its inputs ``i_switching``, ``i_ramp`` and
+``i_ramp_in``. A phase is in the switching set of the phase manager when
+``i_switching[p]`` is high. Within that set it is in RAMP_IN when
+``i_ramp_in[p]`` is high, in RAMP_OUT (with a weight of 1 or more, because a
+phase at weight 0 has left the set) when ``i_ramp[p]`` is high and
+``i_ramp_in[p]`` low, and ON when both are low. In every cycle, with
+n_in, n_out and M the numbers of phases in RAMP_IN, RAMP_OUT and ON that are
+also in the switching set of the master period (section 9.1),
+
+``C = (M == 0) ? 0 : rnd((n_out * R_OUT - n_in * R_IN) * RCP[M], 16)``
+
+and the step of phase p is given below.
+
+===============================================  ===========================
+Phase p                                          A[p] (s26, counts x 2^16)
+===============================================  ===========================
+RAMP_IN                                          R_IN
+RAMP_OUT                                         -R_OUT
+ON                                               C
+Outside the switching set of the phase manager   0
+===============================================  ===========================
+
+The A[p] of cycle t is formed from the inputs, the membership of the master
+period, the counts, R_OUT and R_IN of cycle t - 2, and A resets to zero. A
+phase takes its own step whether or not it is yet in the switching set of
+the master period, so that a phase that joins in slot 0, whose first start
+is computed before the wrap, takes R_IN at all seven of its starts in
+RAMP_IN. The counts take only phases in the switching set of the master
+period, so that the ON phases start to take the opposite steps once the new
+phase switches. Between them the ON phases take the opposite of the steps of
+the ramping phases, so the volt-seconds of a master period and the voltage
+loop hardly see the ramp, and the ON phases pick up the current that a shed
+phase gives up. At the first and last period of a ramp an ON phase may take
+one opposite step more or fewer than the ramping phase, depending on the
+order of the slots. The steps act in every loop state and do not depend on
+the balance registers, the fast path or protection. A step that takes prod
+below zero is cut there (section 9.3), so a phase in RAMP_OUT that carries
+more than about 8 x Vout x T / L (60 A at 1 MHz) takes longer than its ramp
+to reach zero.
+
+A phase that joins has no current, and a pulse of the whole on-count from
+zero current would leave its mean current half a ripple above zero for the
+whole ramp and past its share at the end by dI / 2, where
+dI = (Vin - Vout) x Vout / (Vin x L x f) is the ripple (17.6 A at 400 kHz
+and 7.0 A at 1 MHz and 12 V). The first period start of a phase in RAMP_IN
+after it joined the switching set of the master period therefore takes half
+of Dp x P (section 9.3), so that the ripple of the phase starts centred on
+zero.
+
+The step assumes 100 nH and 12 V and leaves out the DCR. At 10.8 V and
+13.2 V a ramp moves 0.9 and 1.1 times its share. A phase whose ramp ends
+short of its share reaches it through the balance loop, or with the loop off
+through its DCR with L / DCR (200 us, section 8.8). A phase that enters
+RAMP_OUT after the on-count of its next period start was computed (section
+9.3) starts only seven periods with the step, so it ends with about one
+eighth of its share, which then decays while it is LOW and TRI.
+
+The ramps meet the following target in the plant of the Test Plan in
+continuous conduction, with 100 nH per phase and Vin from 10.8 to 13.2 V,
+with the balance loop off (BAL_KP, BAL_KI and BAL_LIM zero) and with it on.
+For a phase in RAMP_OUT, I0 is its mean current over its last period before
+its first period start in RAMP_OUT, and the linear ramp falls from I0 at
+that start to zero eight of its periods later. For a phase in RAMP_IN, I0 is
+the mean per-phase current of the switching phases over its first period in
+ON, and the linear ramp rises from zero at its first period start to I0
+seven of its periods later. Over each period of the ramp, the mean current
+of the phase lies within 0.25 x I0 of the mean of the linear ramp over that
+period. Under diode emulation the current of a phase cannot fall below zero
+and returns to zero in every period of discontinuous conduction, so a
+phase's current there follows its on-count and not a ramp, and the target
+does not apply. The steps and the halved first start act there as well.
 
 8.7 Balance settings
 --------------------
@@ -1268,13 +1546,24 @@ the cycle of each period start, skipped periods included.
 -----------------------
 
 Each phase latches its on-count at its period start. The count is computed
-ahead through one shared multiplier from a duty, slot bias correction c
-(section 9.8) and trim that are at most 16 cycles old, the duty and c being
-taken in the same cycle.
+ahead through one shared multiplier. A turn counter, zero in the first cycle
+after reset and advanced by one in every cycle modulo 8, names the phase
+whose inputs are taken in each cycle. The inputs of phase p are the duty
+register D, the slot bias correction c (section 9.8), the trim, the ramp
+step A (section 8.6), the first-start flag f and the period P that the next
+wrap applies (section 9.1), all of one cycle c0 in which the turn counter is
+p. A period start of phase p in cycle s uses the inputs of the latest such
+cycle c0 with c0 <= s - 4.
 
 ``Dp = clamp(D + c + trim, 0, 65535)``
 
-``prod = Dp * P``, ``base = prod >> 16``, ``frac = prod & 0xFFFF``
+``prod = max(((Dp * P) >> f) + A, 0)``, ``base = prod >> 16``,
+``frac = prod & 0xFFFF``
+
+f is 1 when phase p is in RAMP_IN (``i_ramp_in[p]``) and has not started a
+period since it was last outside the switching set of the master period,
+and 0 otherwise (section 8.6). A is zero for every phase while none ramps,
+so that prod is then Dp * P.
 
 ``{carry, acc} = acc + frac`` (acc is u16, reset to zero and cleared whenever
 the phase leaves the switching set)
@@ -1282,11 +1571,16 @@ the phase leaves the switching set)
 ``on = base + carry``
 
 The accumulator advances at every period start, skipped periods included.
-The on-count is then limited.
+The rows of section 9.9, the fast path and truncation all act on the on-count
+of this start. The on-count is then limited.
 
-* If on < MIN_ON, the short-pulse carry decides the period in skip mode
-  (section 9.9), and otherwise on = MIN_ON.
+* If on < MIN_ON, the short-pulse carry of section 9.9 decides the period,
+  with diode emulation on or off. No on-count is raised to MIN_ON.
 * on is at most P - MIN_OFF.
+
+MIN_ON + MIN_OFF must not exceed the smallest period in use. If it does, a
+pulse still lasts MIN_ON (section 9.7) and the next period start waits for
+MIN_OFF after it (section 9.2), so periods are lost.
 
 Skip mode is SKIP_EN, or the loop in any state but CLOSED. Section 9.9 gives
 every reason to skip a period and the order in which they apply.
@@ -1378,9 +1672,11 @@ c = 0 instead when any of the following holds in that cycle.
   that the next wrap clears the integrators, or it is the wrap cycle in which
   they are cleared.
 
-The ramp weight of a phase (section 8.2) acts only on N8 and the sharing
-quotient (section 6.2). Dp never carries it, and a phase in RAMP_IN or
-RAMP_OUT takes the c of its slot like any other.
+The ramp weight of a phase (section 8.2) acts on N8 and the sharing quotient
+(section 6.2), and its state selects the ramp step A (section 8.6), which is
+added to the product after Dp (section 9.3). Dp never carries either, so Dh
+holds no ramp step, and a phase in RAMP_IN or RAMP_OUT takes the c of its
+slot like any other.
 
 Phase p integrates (h = 1) in a cycle when every condition below holds, and
 otherwise h = 0.
@@ -1453,21 +1749,23 @@ through the phase current over many periods.
 9.9 Light-load pulses
 ---------------------
 
-In skip mode an on-count below MIN_ON is never raised to MIN_ON. Each phase
-keeps a short-pulse carry k, which collects such on-counts until together
-they make one pulse of exactly MIN_ON. The delivered volt-seconds then equal
-those commanded, no pulse from the carry is wider than MIN_ON, and the charge
-of a period never falls as the on-count rises. A pulse of the whole collected
-width would instead deliver a charge that grows with its square in
-discontinuous conduction. k is u8 in counts and resets to zero.
+An on-count below MIN_ON is never raised to MIN_ON, with diode emulation on or
+off. Each phase keeps a short-pulse carry k, which collects such on-counts
+until together they make one pulse of exactly MIN_ON. The delivered
+volt-seconds then equal those commanded down to a duty of zero, no pulse from
+the carry is wider than MIN_ON, and the charge of a period never falls as the
+on-count rises. A pulse of the whole collected width would instead deliver a
+charge that grows with its square in discontinuous conduction, and raising
+short on-counts to MIN_ON would put a floor under the delivered duty. k is u8
+in counts and resets to zero.
 
 Every period start is decided by the first row below that applies. Here on is
 the on-count of section 9.3 after the dither and before its limits. Every
 input is taken in the cycle before the period start, which is the cycle in
 which the master count is one below the offset of the slot (P - 1 for
-slot 0, which starts in the wrap cycle). MIN_ON and MIN_OFF may come from any cycle up to 16
-cycles before the period start, so MIN_TIME should not be written while the
-rail runs.
+slot 0, which starts in the wrap cycle). MIN_ON and MIN_OFF may come from any
+cycle up to 16 cycles before the period start, so MIN_TIME should not be
+written while the rail runs.
 
 =====  ============================================  ==================  ==================
 Row    Condition                                     Period              k after the start
@@ -1476,25 +1774,45 @@ Row    Condition                                     Period              k after
 2      Loop SS_OPEN and ``i_ss_skip`` high           Skipped             k
 3      Output rule (below)                           Skipped             0
 4      on >= MIN_ON                                  Pulse of on         k
-5      Skip mode off                                 Pulse of MIN_ON     0
-6      k + on >= MIN_ON                              Pulse of MIN_ON     k + on - MIN_ON
-7      Otherwise                                     Skipped             k + on
+5      k + on >= MIN_ON                              Pulse of MIN_ON     k + on - MIN_ON
+6      Otherwise                                     Skipped             k + on
 =====  ============================================  ==================  ==================
 
-Every pulse is then limited to P - MIN_OFF (section 9.3). The output rule
-wins over the carry. A period that it skips has no pulse even when k + on has
-reached MIN_ON or on is MIN_ON or more, and it clears k. A pulse of row 4
-leaves k as it is. k grows only in row 7, where it stays below MIN_ON, so it
-never exceeds 254.
+The rows are the same in every mode. A skipped period is TRI throughout in
+skip mode and LOW throughout otherwise (section 9.4), so a period that the
+carry skips in forced conduction keeps the low-side switch on and the phase
+current falls at its full rate. Every pulse is then limited to P - MIN_OFF
+(section 9.3). The output rule wins over the carry. A period that it skips
+has no pulse even when k + on has reached MIN_ON or on is MIN_ON or more, and
+it clears k. A pulse of row 4 leaves k as it is. k grows only in row 6, where
+it stays below MIN_ON, so it never exceeds 254.
 
 k is also set to zero in the cycle after every cycle in which one of the
 following holds, and this clear wins over a period start in that cycle.
 
-* Skip mode is off (diode emulation released).
+* Skip mode is off and was on in the cycle before (diode emulation
+  released).
 * The loop is OFF (rail off).
 * The phase is not in the switching set of the master period (section 9.1).
 
-Truncation, the fast-path override and a forced LOW do not change k.
+While skip mode stays off, k is kept and collects on-counts like under diode
+emulation. Truncation, the fast-path override and a forced LOW do not change
+k. The other DPWM rules meet the carry as follows.
+
+* Fast path. In a period that the carry skips, the override of section 9.6
+  may still drive the phase HIGH, and the override pulse uses up that period.
+  The carry neither adds to nor shortens an override pulse.
+* Truncation. A carried pulse lasts exactly MIN_ON, and truncation of section
+  9.5 ends a pulse only once it has lasted MIN_ON, so it never shortens a
+  carried pulse.
+* Dither. The dither accumulator of section 9.3 advances at every period
+  start whatever the row, and on already includes the dither carry, so the
+  dither fraction reaches k like any other count.
+* Slot bias correction. The integrators of section 9.8 take the latched Dp,
+  which a carried or collected period latches like any other, so the carry
+  does not move them.
+* Ramping phases. A phase in RAMP_IN or RAMP_OUT carries like any other, with
+  its ramp step A inside on (sections 8.6 and 9.3).
 
 The output rule skips the period of phase p when all of the following hold in
 the cycle before its period start.
