@@ -133,6 +133,8 @@ package mrm_reg_pkg;
   typedef logic signed [15:0] s16_t;
   localparam int MARGIN_W = 12;
   typedef logic [MARGIN_W-1:0] margin_t;
+  localparam int SKIP_K_W = 8;
+  typedef logic [SKIP_K_W-1:0] skip_k_t;
 
   // FP_SETTLE fields and their legal ranges
   localparam int SETTLE_BAND_W    = 12;
@@ -163,6 +165,7 @@ package mrm_reg_pkg;
     logic [MINT_W-1:0]         min_on;
     logic [MINT_W-1:0]         min_off;
     margin_t                   skip_margin;
+    skip_k_t                   skip_k;
     duty_t                     duty_min;
     duty_t                     duty_max;
     // Compensator
@@ -220,7 +223,8 @@ package mrm_reg_pkg;
   localparam period_t             RST_PERIOD       = 10'd360;
   localparam logic [MINT_W-1:0]   RST_MIN_ON       = 8'd11;
   localparam logic [MINT_W-1:0]   RST_MIN_OFF      = 8'd18;
-  localparam margin_t             RST_SKIP_MARGIN  = 12'd64;
+  localparam margin_t             RST_SKIP_MARGIN  = 12'd16;
+  localparam skip_k_t             RST_SKIP_K       = 8'd114;
   localparam duty_t               RST_DUTY_MIN     = 16'h0000;
   localparam duty_t               RST_DUTY_MAX     = 16'h4000;
   localparam u16_t                RST_VREF         = 16'd9600;

@@ -43,6 +43,7 @@ module mrm_regfile_cfg
     cfg.min_on        = RST_MIN_ON;
     cfg.min_off       = RST_MIN_OFF;
     cfg.skip_margin   = RST_SKIP_MARGIN;
+    cfg.skip_k        = RST_SKIP_K;
     cfg.duty_min      = RST_DUTY_MIN;
     cfg.duty_max      = RST_DUTY_MAX;
     cfg.vref          = RST_VREF;
@@ -134,7 +135,7 @@ module mrm_regfile_cfg
       A_UV_CFG:                view.data[23:0] = {cfg.uv_count, 6'd0, cfg.uv_th};
       A_VINUV_CFG:             view.data = {cfg.vinuv_hyst, cfg.vinuv_th};
       A_HINT_CFG:              view.data[3:0] = cfg.hint_margin;
-      A_SKIP_MARGIN:           view.data[MARGIN_W-1:0] = cfg.skip_margin;
+      A_SKIP_MARGIN:           view.data = {8'd0, cfg.skip_k, 4'd0, cfg.skip_margin};
       default: begin
         if (in_block(addr, A_CAL_BASE)) begin
           view.data[27:0] = {cfg.cal_offset[phase_of(addr)], cfg.cal_gain[phase_of(addr)]};
@@ -210,7 +211,7 @@ module mrm_regfile_cfg
       end
       A_VINUV_CFG:             {result.vinuv_hyst, result.vinuv_th} = data;
       A_HINT_CFG:              result.hint_margin = data[3:0];
-      A_SKIP_MARGIN:           result.skip_margin = data[MARGIN_W-1:0];
+      A_SKIP_MARGIN:           {result.skip_k, result.skip_margin} = {data[23:16], data[MARGIN_W-1:0]};
       default: begin
         if (in_block(addr, A_CAL_BASE)) begin
           result.cal_gain[phase_of(addr)]   = data[GAIN_W-1:0];

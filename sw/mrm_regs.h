@@ -155,7 +155,7 @@
 #define MRM_UV_CFG_RESET                0x00040338u
 #define MRM_VINUV_CFG_RESET             0x06407080u
 #define MRM_HINT_CFG_RESET              2u
-#define MRM_SKIP_MARGIN_RESET           64u
+#define MRM_SKIP_MARGIN_RESET           0x00720010u
 #define MRM_CAL_RESET                   0x08004000u
 #define MRM_OC_LIMIT_RESET              0x00000FFFu
 
@@ -256,6 +256,8 @@
 
 #define MRM_SKIP_MARGIN_SHIFT           0u
 #define MRM_SKIP_MARGIN_MASK            0x00000FFFu
+#define MRM_SKIP_K_SHIFT                16u
+#define MRM_SKIP_K_MASK                 0x00FF0000u
 
 #define MRM_CAL_GAIN_SHIFT              0u
 #define MRM_CAL_GAIN_MASK               0x0000FFFFu
