@@ -17,6 +17,10 @@ module mrm_comp_start
     input  u16_t                     i_ss_timeout,
     input  logic                     i_skip_en,
     input  margin_t                  i_skip_margin,
+    input  skip_k_t                  i_skip_k,
+    input  period_t                  i_period,
+    input  logic                     i_share_valid,
+    input  share_t                   i_share,
     // Update sequencer
     input  logic                     i_accept,
     input  verr_t                    i_err_raw,
@@ -43,7 +47,6 @@ module mrm_comp_start
   localparam int RAMP_ONE = 1 << 16;
   localparam int LAG_W = TSTEP_W + 6;
   localparam int BAND_MIN = 1024;
-  localparam int END_E_MIN = -64;
   localparam int BAND_SHIFT = 4;
   localparam int SS_COUNT_W = 24;
   localparam int DIFF_W = E_W + 1;
@@ -65,6 +68,7 @@ module mrm_comp_start
   loop_state_e state_r;
   loop_state_e state_nxt;
   logic        update_done;
+  logic        flag_now;
 
   assign update_done = (i_step == comp_step_t'(COMP_STEP_DUTY));
 
@@ -292,8 +296,8 @@ module mrm_comp_start
         tgt_new_r <= (mode_r == LOOP_SS_CLOSED) ? tgt_closed : '0;
       end
       if (i_step == comp_step_t'(COMP_STEP_B0)) begin
-        last_r <= (mode_r == LOOP_SS_CLOSED) && (tgt_new_r == '0) && !trunc_r &&
-            (e_r >= err_t'(END_E_MIN)) && (LAG_W'(e_r) <= band_r);
+        last_r <= (mode_r == LOOP_SS_CLOSED) && (tgt_new_r == '0) && !trunc_r && !flag_now &&
+            (LAG_W'(e_r) <= band_r);
       end
 
       if (update_done && !stopped) begin
@@ -311,6 +315,132 @@ module mrm_comp_start
 
   assign o_e    = e_r;
   assign o_last = last_r;
+
+  // ---------------------------------------------------------------------------
+  // Pulse term of the output-rule margin
+  // ---------------------------------------------------------------------------
+  localparam int Q_W = 16;
+  localparam int Q_HALF_W = Q_W / 2;
+  localparam int PK_W = PERIOD_W + SKIP_K_W;
+  localparam int PP_W = PK_W + Q_HALF_W;
+  localparam int PROD_W = PK_W + Q_W;
+  localparam int PT_W = 18;
+  localparam int PT_SHIFT = 16;
+  localparam int MARGIN_SUM_W = PT_W + 1;
+  localparam logic [SHARE_W-1:0] Q_MAX = SHARE_W'((1 << Q_W) - 1);
+
+  logic              loop_off;
+  logic              pt_stage1_r;
+  logic              pt_stage2_r;
+  logic [   Q_W-1:0] pt_q_r;
+  logic [  PK_W-1:0] pt_pk_r;
+  logic [  PP_W-1:0] pt_pp_lo_r;
+  logic [  PP_W-1:0] pt_pp_hi_r;
+  logic [PROD_W-1:0] pt_prod;
+  logic [  PT_W-1:0] pt_r;
+  logic [  PT_W-1:0] pt_used_r;
+
+  assign loop_off = (state_r == LOOP_OFF);
+  assign pt_prod  = (PROD_W'(pt_pp_hi_r) << Q_HALF_W) + PROD_W'(pt_pp_lo_r);
+
+  // Quotient and P x SKIP_K, two partial products, then the sum. A strobe in
+  // cycle t reaches pt_r for samples accepted in cycle t + 3.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pt_stage1_r <= 1'b0;
+      pt_stage2_r <= 1'b0;
+      pt_q_r      <= '0;
+      pt_pk_r     <= '0;
+      pt_pp_lo_r  <= '0;
+      pt_pp_hi_r  <= '0;
+      pt_r        <= '0;
+      pt_used_r   <= '0;
+    end else begin
+      pt_stage1_r <= i_share_valid && !loop_off;
+      pt_q_r      <= (i_share > Q_MAX) ? Q_W'(Q_MAX) : i_share[Q_W-1:0];
+      pt_pk_r     <= PK_W'(i_period) * PK_W'(i_skip_k);
+      pt_stage2_r <= pt_stage1_r && !loop_off;
+      pt_pp_lo_r  <= PP_W'(pt_pk_r) * PP_W'(pt_q_r[Q_HALF_W-1:0]);
+      pt_pp_hi_r  <= PP_W'(pt_pk_r) * PP_W'(pt_q_r[Q_W-1:Q_HALF_W]);
+      if (loop_off) begin
+        pt_r <= '0;
+      end else if (pt_stage2_r) begin
+        pt_r <= PT_W'(pt_prod >> PT_SHIFT);
+      end
+      if (i_accept) begin
+        pt_used_r <= pt_r;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window of the output-rule flag
+  // ---------------------------------------------------------------------------
+  // The margin and the sum less the oldest entry are added ahead, so that the
+  // flag of an update takes one add of its own e.
+  localparam int WIN_N = 16;
+  localparam int WIN_SHIFT = 4;
+  localparam int SUM_W = E_W + WIN_SHIFT;
+  localparam int BASE_W = SUM_W + 2;
+
+  typedef logic signed [SUM_W-1:0] win_sum_t;
+  typedef logic signed [BASE_W-1:0] base_t;
+
+  err_t                        win_r         [WIN_N];
+  win_sum_t                    win_sum_r;
+  win_sum_t                    win_part_r;
+  win_sum_t                    win_sum_new_r;
+  base_t                       flag_base_r;
+  logic     [MARGIN_SUM_W-1:0] margin_total;
+  base_t                       flag_sum;
+  logic                        flag_r;
+  logic                        window_write;
+
+  assign margin_total = MARGIN_SUM_W'(i_skip_margin) + MARGIN_SUM_W'(pt_used_r);
+  assign flag_sum     = flag_base_r + BASE_W'(e_r);
+  assign flag_now     = (flag_sum <= 0) && (e_r <= 0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      win_part_r    <= '0;
+      flag_base_r   <= '0;
+      win_sum_new_r <= '0;
+      flag_r        <= 1'b0;
+    end else begin
+      win_part_r <= win_sum_r - SUM_W'(win_r[WIN_N-1]);
+      if (i_step == comp_step_t'(COMP_STEP_E)) begin
+        flag_base_r <= BASE_W'(win_part_r) + $signed({1'b0, margin_total, 4'd0});
+      end
+      if (i_step == comp_step_t'(COMP_STEP_B0)) begin
+        win_sum_new_r <= win_part_r + SUM_W'(e_r);
+        flag_r        <= flag_now;
+      end
+    end
+  end
+
+  // Closed updates shift in their e, every other update leaves the window empty
+  assign window_write = update_done && !stopped;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      win_sum_r <= '0;
+      for (int k = 0; k < WIN_N; k++) begin
+        win_r[k] <= '0;
+      end
+    end else if (clear_now || (window_write && (mode_r != LOOP_SS_CLOSED) &&
+                               (mode_r != LOOP_CLOSED))) begin
+      win_sum_r <= '0;
+      for (int k = 0; k < WIN_N; k++) begin
+        win_r[k] <= '0;
+      end
+    end else if (window_write) begin
+      win_sum_r <= win_sum_new_r;
+      win_r[0]  <= e_r;
+      for (int k = 1; k < WIN_N; k++) begin
+        win_r[k] <= win_r[k-1];
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Soft-start timeout
@@ -346,18 +476,15 @@ module mrm_comp_start
   // ---------------------------------------------------------------------------
   logic ss_skip_r;
   logic skip_new;
-  logic over_target;
 
   // On the open ramp the flag skips every pulse. From the closed ramp on it
-  // marks the output at least SKIP_MARGIN above its target, and the DPWM acts
-  // on it only while every switching phase is in discontinuous conduction.
-  assign over_target = (e_r <= -err_t'(i_skip_margin));
-
+  // marks the window mean at least the margin above the target, and the DPWM
+  // acts on it only while every switching phase is in discontinuous conduction.
   always_comb begin
     case (mode_r)
       LOOP_SS:        skip_new = raw_nonneg_r;
-      LOOP_SS_CLOSED: skip_new = over_target;
-      LOOP_CLOSED:    skip_new = over_target && i_skip_en;
+      LOOP_SS_CLOSED: skip_new = flag_r;
+      LOOP_CLOSED:    skip_new = flag_r && i_skip_en;
       default:        skip_new = 1'b0;
     endcase
   end
@@ -413,8 +540,8 @@ module mrm_comp_start
   logic in_ramp;
   logic in_closed;
   logic ramp_done;
-  logic e_over_margin;
   logic e_in_end_band;
+  logic closed_mode;
 
   assign in_wait       = (state_r == LOOP_WAIT);
   assign in_open       = (state_r == LOOP_SS);
@@ -422,8 +549,17 @@ module mrm_comp_start
   assign in_closed     = (state_r == LOOP_CLOSED);
 
   assign ramp_done     = update_done && (mode_r == LOOP_SS_CLOSED) && !stopped && i_rail_run;
-  assign e_over_margin = ($signed(DIFF_W'(e_r)) + $signed(DIFF_W'({1'b0, i_skip_margin})) <= 0);
-  assign e_in_end_band = (e_r >= err_t'(END_E_MIN)) && (LAG_W'(e_r) <= band_r);
+  assign e_in_end_band = (LAG_W'(e_r) <= band_r);
+  assign closed_mode   = (mode_r == LOOP_SS_CLOSED) || (mode_r == LOOP_CLOSED);
+
+  win_sum_t window_total;
+
+  always_comb begin
+    window_total = '0;
+    for (int k = 0; k < WIN_N; k++) begin
+      window_total = window_total + SUM_W'(win_r[k]);
+    end
+  end
 
   // Loop state order
   a_state_legal :
@@ -442,12 +578,23 @@ module mrm_comp_start
   assert property ($rose(o_ss_skip) |-> $past(update_done));
   a_skip_closed_set :
   assert property (update_done && (mode_r == LOOP_CLOSED) && !stopped && i_rail_run &&
-      e_over_margin && i_skip_en |=> o_ss_skip);
+      flag_r && i_skip_en |=> o_ss_skip);
   a_skip_closed_clear :
-  assert property (update_done && (mode_r == LOOP_CLOSED) && !(e_over_margin && i_skip_en) |=>
-      !o_ss_skip);
-  a_skip_ramp_over_margin :
-  assert property (ramp_done |=> (o_ss_skip == $past(e_over_margin)));
+  assert property (update_done && (mode_r == LOOP_CLOSED) && !(flag_r && i_skip_en) |=> !o_ss_skip);
+  a_skip_ramp_flag :
+  assert property (ramp_done |=> (o_ss_skip == $past(flag_r)));
+  a_skip_flag_newest :
+  assert property (update_done && closed_mode && flag_r |-> (e_r <= 0));
+
+  // Window and margin
+  a_window_sum :
+  assert property (win_sum_r == window_total);
+  a_window_empty_open :
+  assert property ((state_r inside {LOOP_WAIT, LOOP_SS}) && !i_busy |-> (win_sum_r == '0));
+  a_window_cleared_off :
+  assert property (clear_now |=> (win_sum_r == '0));
+  a_pulse_term_off :
+  assert property (loop_off |=> (pt_r == '0));
 
   // Ramp and target
   a_ramp_cleared :
@@ -464,7 +611,7 @@ module mrm_comp_start
   a_done_on_target :
   assert property ($rose(in_closed) |-> (tgt_r == '0));
   a_done_near_target :
-  assert property ($rose(in_closed) |-> $past(e_in_end_band));
+  assert property ($rose(in_closed) |-> $past(e_in_end_band && !flag_r));
   a_band_floor :
   assert property (band_r >= lag_t'(BAND_MIN));
 

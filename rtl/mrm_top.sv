@@ -374,6 +374,8 @@ module mrm_top
       .i_err_filt        (err_filt),
       .i_itot_valid      (itot_valid),
       .i_itot            (itot),
+      .i_share_valid     (share_valid),
+      .i_share           (share),
       .i_ff_valid        (ff_valid),
       .i_ff              (ff),
       .i_ff_stale        (ff_stale),
