@@ -630,8 +630,9 @@ unless one of the conditions below holds, and then nothing moves.
 These are the freeze rules of the integrator (section 5.3) applied to the
 direction of the shift. e[n] and e[n-1] are kept in every case, and the high
 and low flags of update n stand. I + (P[n] << 4) is the same before and after,
-so u'[n] equals u[n] bit for bit whether the shift applies or not, also while
-the truncation freeze or a clamp holds the integrator. A withheld shift leaves
+so the u that the loop continues from is u[n] bit for bit whether the shift
+applies or not, also while the truncation freeze or a clamp holds the
+integrator. A withheld shift leaves
 the DC part of P to settle to g_new x e through the new bank's own recursion.
 A change to a bank with the same g, which includes the active bank with
 unchanged coefficients, moves nothing and only changes the coefficients that
