@@ -298,3 +298,32 @@ DW5    With DUTY_MAX above (P - MIN_OFF) / P the on-count limit     low       Th
 DW6    MIN_ON + MIN_OFF above the period gives pulses that break    low       The Block Specification states that the sum must not         Not covered by a test
        the minimum on time or the on-count limit                              exceed the smallest period, and what happens if it does
 =====  ===========================================================  ========  ===========================================================  ==================================
+
+8 Output-Rule Flag and Closed-Ramp End
+======================================
+
+The output-rule flag taken from a window mean of e against a margin that
+follows the load pulse, the end of the closed ramp on that flag, and the
+findings on the second preset were specified after release 1.1 and reviewed by
+one reviewer with no part in them, who read the requirements and the revised
+sections of the Block Specification and the Interface Specification. The
+findings are listed below.
+
+=====  ===========================================================  ========  ===========================================================  ==================================
+No.    Failing case                                                 Severity  Fix                                                          Covered by
+=====  ===========================================================  ========  ===========================================================  ==================================
+OF1    The revision of section 9.9 kept the forced-conduction row   medium    The start-up sections were rebased on the carry revision of  ``dpwm``, ``comp_flag``
+       that raises short on-counts to MIN_ON, which the carry                 9.9, and only the output-rule bullet changed
+       revision removes, so a model could not follow both
+OF2    The register and format tables predated the droop-filter     low       The tables were rebased on that revision. SKIP_K is u8 and   ``top_regs_*``, ``comp_flag``
+       revision, so a merge would drop LL_K or leave two reset                takes every value
+       values for SKIP_MARGIN
+OF3    The hand-over with the open ramp at its end did not require  low       None. RV is valid through SS_OPEN unless VREF is written     Not covered by a test
+       RV valid, although its preset uses RV                                  during soft start, which is not allowed, and the preset
+                                                                              then uses the RV last accepted
+OF4    SS_TIMEOUT written below the present count never fires in    low       The count is u24 and saturates. SS_TIMEOUT must not be       ``comp`` (timeouts), a write below
+       that soft start, and the width of the count was not given              written during soft start, like VREF and SS_STEP             the count is not tested
+OF5    The rise figures of the flag did not state the starting      low       The figures count from an output on its target with the      ``comp_flag``
+       window, so a step of one pulse at 0.3 A took 4 to 7 updates            window at zero, and give the light-load step its own figure
+       against the two stated
+=====  ===========================================================  ========  ===========================================================  ==================================
