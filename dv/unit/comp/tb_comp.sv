@@ -178,6 +178,24 @@ module tb_comp;
   longint          twin_over;
   longint          twin_count;
 
+  // Bank shifts of the unit: applied, held by a freeze rule, or out of range
+  longint          shift_applied;
+  longint          shift_held;
+  longint          shift_unfit;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shift_applied <= 0;
+      shift_held    <= 0;
+      shift_unfit   <= 0;
+    end else if (u_dut.u_law.i_closed_ok && u_dut.u_law.shift_r &&
+                 u_dut.step_r == comp_step_t'(COMP_STEP_REINIT)) begin
+      if (u_dut.u_law.shift_apply) shift_applied <= shift_applied + 1;
+      else if (!u_dut.u_law.shift_fits_r) shift_unfit <= shift_unfit + 1;
+      else if (u_dut.u_law.shift_held) shift_held <= shift_held + 1;
+    end
+  end
+
   // accept strobes of the unit, counted against the model at the end
   always @(posedge clk) begin
     if (!rst_n) accepts_seen <= 0;
@@ -1671,6 +1689,8 @@ module tb_comp;
              mrm_ref_comp_get("updates"), seen_state[LOOP_OFF], seen_state[LOOP_WAIT],
              seen_state[LOOP_SS], seen_state[LOOP_SS_CLOSED], seen_state[LOOP_CLOSED],
              mrm_ref_comp_get("drops"));
+    $display("bank shifts applied %0d, held by a freeze rule %0d, out of range %0d", shift_applied,
+             shift_held, shift_unfit);
     $display("re-initializations %0d, fast entries %0d, u saturated %0d", seen_reinit, seen_fast,
              seen_sat);
     $display(
