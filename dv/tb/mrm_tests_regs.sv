@@ -71,7 +71,7 @@ module mrm_tests_regs
       '{A_UV_CFG, 32'h0004_0338},
       '{A_VINUV_CFG, 32'h0640_7080},
       '{A_HINT_CFG, 32'd2},
-      '{A_SKIP_MARGIN, 32'd64}
+      '{A_SKIP_MARGIN, 32'h0072_0010}
   };
 
   localparam int N_ZERO = 14;
@@ -256,13 +256,21 @@ module mrm_tests_regs
     tb.u_lib.rd_check(A_FP_SETTLE, 32'h00FF_0200, ALL, "FP_SETTLE at its upper edges");
     tb.u_lib.wr_expect(A_FP_SETTLE, 32'h0019_0100, 4'hF, RESP_OKAY);
 
-    tb.u_lib.wr_expect(A_SKIP_MARGIN, 32'd0, 4'hF, RESP_SLVERR);
-    tb.u_lib.rd_check(A_SKIP_MARGIN, 32'd64, ALL, "SKIP_MARGIN after a write of zero");
+    // SKIP_MARGIN [11:0] from 1 to 4095, SKIP_K [23:16] any value
+    tb.u_lib.wr_expect(A_SKIP_MARGIN, 32'h00FF_0000, 4'hF, RESP_SLVERR);
+    tb.u_lib.rd_check(A_SKIP_MARGIN, 32'h0072_0010, ALL, "SKIP_MARGIN after a write of zero");
     tb.u_lib.wr_expect(A_SKIP_MARGIN, 32'd1, 4'hF, RESP_OKAY);
-    tb.u_lib.rd_check(A_SKIP_MARGIN, 32'd1, ALL, "SKIP_MARGIN 1");
-    tb.u_lib.wr_expect(A_SKIP_MARGIN, 32'd4095, 4'hF, RESP_OKAY);
-    tb.u_lib.rd_check(A_SKIP_MARGIN, 32'd4095, ALL, "SKIP_MARGIN 4095");
-    tb.u_lib.wr_expect(A_SKIP_MARGIN, 32'd64, 4'hF, RESP_OKAY);
+    tb.u_lib.rd_check(A_SKIP_MARGIN, 32'd1, ALL, "SKIP_MARGIN 1, SKIP_K 0");
+    tb.u_lib.wr_expect(A_SKIP_MARGIN, 32'h00FF_0FFF, 4'hF, RESP_OKAY);
+    tb.u_lib.rd_check(A_SKIP_MARGIN, 32'h00FF_0FFF, ALL, "SKIP_MARGIN 4095, SKIP_K 255");
+    tb.u_lib.wr_expect(A_SKIP_MARGIN, 32'h0072_0010, 4'hF, RESP_OKAY);
+
+    // LL_K [19:16] from 0 to 10; a refused write changes neither field
+    tb.u_lib.wr_expect(A_RLL, 32'h000A_00CD, 4'hF, RESP_OKAY);
+    tb.u_lib.rd_check(A_RLL, 32'h000A_00CD, ALL, "RLL with LL_K 10");
+    tb.u_lib.wr_expect(A_RLL, 32'h000B_0001, 4'hF, RESP_SLVERR);
+    tb.u_lib.rd_check(A_RLL, 32'h000A_00CD, ALL, "RLL after a write of LL_K 11");
+    tb.u_lib.wr_expect(A_RLL, 32'h0, 4'hF, RESP_OKAY);
   endtask
 
   task automatic command_errors();
