@@ -781,6 +781,14 @@ module mrm_dpwm_checker
                 ss_skip_prev_r,
                 i_ss_skip
                 ));
+          if (!found) begin
+            string steps;
+            steps = "";
+            for (int k = 0; k < HIST; k++)
+            steps = {steps, $sformatf(" %0d/%0d/%0d", dp_hist[p][k], step_hist[p][k], first_hist[p][k])};
+            note($sformatf("phase %0d dp/step/first over the last %0d cycles, newest first:%s", p,
+                           HIST, steps));
+          end
           if (found) begin
             carry_r[p] = carry_out;
             if (row == ROW_CARRIED) carried_pulses++;
