@@ -346,6 +346,8 @@ also list weaknesses that no failing test line shows.
 | Fast path after a load release | The slope trigger no longer cycles after a release (`top_edge_e_1mhz` and `top_edge_c_400khz` pass), but the level trigger, which stays armed, still enters. At 1 MHz with the load line off the integrator winds down while the duty sits under the MIN_ON floor, the output comes back 20.1 to 20.6 mV low about 12 us after a 240 to 120 A release, the level trigger enters on that real undershoot, and its FP_MAX_ON pulse trips OV at 0.853 to 0.856 V (`top_edge_c_1mhz`, `top_fp_release_1mhz_ll0_*`, `top_fp_step_1mhz_ll0`). At 400 kHz the 240 to 40 A release rings and the level trigger enters 46 times, and the following step enters 8 to 11 samples late. With the load line on, the setpoint rises with the sensed current faster than the output after a release, the level trigger enters 37 to 47 times, and the step enters 20 to 32 samples late (`top_fp_release_*_ll1_*`). The fixes not yet built are a freeze of the integrator below the MIN_ON floor, a level trigger held off until the slope trigger re-arms after a release, and a slew-limited droop term. The release tests set OV_TH above the plant's own release overshoot (up to 147 mV at 1 MHz for 240 to 40 A, from the phases' MIN_ON floor), which the Test Plan derives. |
 | Phase current at a shed with the balance loop off | A phase in RAMP_OUT lowers only its weight in the sharing quotient. With the balance loop off its current does not ramp, and it collapses when the phase goes TRI (12.5 A per phase at 100 A on 8 phases in `top_bank_switch_2`), which the loop then has to absorb. The 8-period current ramp of the requirements holds only with the balance loop on. |
 | Balance edge lines outside the revised range | Section 8.7 of the Block Specification now ends BAL_KP at 832, from the derived gain margin. `top_edge_b_*`, `top_edge_c_*` and `top_edge_e_*` still run BAL_KP 1024 as probes beyond that range. Their trim-variation check (BAL_LIM / sqrt(2) rms over 40 updates at 400 kHz) is weak and cannot tell noise from oscillation at BAL_LIM 32. |
+| Sink after the release of a pre-biased start | One phase started from 0.8 V at 1 A with skipping off (Design Review, RL3) now ends soft start on the output-rule flag at 193 us, with no sink in diode emulation, no fast-path entry and no OV. After emulation is released the mean phase current first rises to about half the ripple, and the loop's recovery takes the phase current to -8.88 A at 400 kHz and -3.82 A at 1 MHz, 1.04 A and 1.28 A past the normal valley of a 1 A load, against the 1 A the test allows (`top_rl3_prebias_400khz`, `top_rl3_prebias_1mhz`). |
+| Ramp out at 13.2 V with the balance loop off | The ramp step assumes 12 V, so at 13.2 V a shed phase ramps about 10% fast. At 400 kHz its mean current in the seventh period of the ramp is -0.93 A against 2.78 A of the linear ramp, 25.05% of I0 against the 25% of the Block Specification, section 8.6 (`top_ramp_nobal_13v2`). At 12 V both frequencies pass with 10.5% or less. |
 | Gate-level tests check the ports only | Under GATE_LEVEL the checker, the cover points and the latency and compensator comparisons are left out, so the netlist runs check Vout, settling, the status and telemetry reads and the fault causes. |
 | Mutant M10 waived | Its equivalence proof ran past its time limit on a loaded machine since the short-pulse carry joined the DPWM channel, so it is waived with that reason (`dv/mutants/waivers.txt`). |
 | Soft-start timeout at the top level | No top-level test reaches SS_TIMEOUT. The compensator and protection benches and the formal proof of the causes cover it. |
