@@ -285,6 +285,13 @@ module mrm_dpwm_checker
   // that a channel takes in cycle t is formed from the inputs of t - 2.
   localparam int STEP_HOLD_LAG = 3;
   localparam int STEP_FORM_LAG = 2;
+  // A start of phase p takes the inputs of the latest cycle, 4 to 11 cycles
+  // before it, in which the turn counter names p. The channel shows the Dp of
+  // that cycle only at the start, so a step is paired with any dp of the
+  // history and taken from that range, widened by STEP_ALIGN for the lag of
+  // the step's own formation.
+  localparam int STEP_AGE_MIN = 4;
+  localparam int STEP_AGE_MAX = 11;
   localparam int STEP_ALIGN = 2;
   int     r_out_r;
   int     r_in_r;
@@ -702,8 +709,7 @@ module mrm_dpwm_checker
           row         = 0;
 
           // Candidates over the dp, ramp step and period of the last HIST cycles.
-          // The rows are the same with diode emulation on or off, and a step is
-          // tried with the dp of up to STEP_ALIGN cycles either side.
+          // The rows are the same with diode emulation on or off.
           periods[0] = period_now;
           for (int k = 0; k <= WRAP_LAG; k++)
           periods[k+1] = i_wrap ? set_period[k] : wrap_check_r ? snap_period[k] : period_now;
@@ -711,7 +717,7 @@ module mrm_dpwm_checker
           tried_step.delete();
           tried_first.delete();
           for (int k = 0; k < HIST && !found; k++) begin
-            for (int a = k - STEP_ALIGN; a <= k + STEP_ALIGN && !found; a++) begin
+            for (int a = STEP_AGE_MIN - STEP_ALIGN; a <= STEP_AGE_MAX + STEP_ALIGN && !found; a++) begin
               if (a < 0 || a >= HIST) continue;
               dup = 0;
               foreach (tried_dp[m])
