@@ -453,8 +453,13 @@ R6     Count falls to the configured maximum       ``top_random_2``, ``top_rando
 The findings of the light-load pulse rules and the fast-path slope trigger
 (Design Review, section 4) are covered by the tests below. The DPWM checker
 compares every period start of every top-level test with the period table of
-the C model, carry and output rule included, so every skip-mode test also
-covers LR3 and LR4.
+the C model, carry, output rule, ramp step and halved first ramp-in start
+included, so every skip-mode test also covers LR3 and LR4, and every test
+that adds or sheds a phase covers the ramp steps. The channel shows the Dp of
+a start only at the start, so the checker pairs every Dp of the last 18
+cycles with the ramp steps of the cycles 2 to 13 before the start, around
+the 4 to 11 cycles from which the Block Specification (section 9.3) takes
+the inputs.
 
 =====  ==========================================  ==========================================
 No.    Fix                                         Tests
