@@ -234,3 +234,96 @@ PC6    The plan promised the first blocked cycle within 512 / L     low       Th
        order can straddle aligned blocks, so cluster 1 at L = 37              level-256 latency of three edges is unchanged
        to 45 waits up to 14 cycles where 512 / L is 11.4 to 13.8
 =====  ===========================================================  ========  ===========================================================  ==================================
+
+6 Droop Filter and Bank Shift
+=============================
+
+The load-line droop filter and the bank change that shifts only the DC part
+of P were specified after release 1.1 and reviewed by one reviewer with no
+part in them, who read the requirements and the revised sections of the
+Block Specification and the Interface Specification. The findings are listed
+below.
+
+=====  ===========================================================  ========  ===========================================================  ==================================
+No.    Failing case                                                 Severity  Fix                                                          Covered by
+=====  ===========================================================  ========  ===========================================================  ==================================
+DB1    At 0.2 mOhm the recommended LL_K of 6 at 400 kHz and 7 at 1  medium    The bound sums the sampled excursion, 2^k >= RLL x S / 1     ``top_fp_release_*_ll1_k7_*``,
+       MHz moved the droop by 1.21 mV and 1.15 mV for one fast-               mV, which needs 195 us at 400 kHz and 150 us at 1 MHz, and   ``top_fp_release_*_ll1_k8_*``,
+       path pulse, past the 1 mV of the settle band, because the              the recommended LL_K is 7 at 400 kHz and 8 at 1 MHz          ``comp``
+       bound counted the pulse by its charge while the filter sees
+       it as samples, the first at the full 270 A
+DB2    A shadow write after COEF_COMMIT and before the boundary     medium    A commit takes all seven shadow values in the cycle of its   ``comp``
+       left open whether the committed bank, and the g of the                 write, and later shadow writes change only the shadow set
+       shift, took the shadow set of the commit or of the boundary
+DB3    A BANK_MAP write that changes the bank of the present count  medium    The phase manager raises a bank change for it, as for a      Phase-manager assertion
+       had no stated rule, so the coefficients could change mid-              count change, and the shift follows at the boundary          ``a_bank_change`` in every
+       update with no shift                                                                                                                top-level run. No directed test
+                                                                                                                                           writes BANK_MAP while closed
+DB4    A bank change during the hand-over update could leave P at   low       Only closed updates read the coefficients, and the hand-     ``comp``
+       the old bank's DC part under the new bank                              over preset sets P and both histories to zero, so no DC
+                                                                              part remains to shift
+DB5    DUTY_MIN above DUTY_MAX makes an update both high and low,   low       None. The clamp order (DUTY_MAX wins) and both flags are     ``comp``
+       and the clamp order was not in the reviewed text                       defined bit for bit, and the shift is then withheld in both
+                                                                              directions
+=====  ===========================================================  ========  ===========================================================  ==================================
+
+7 DPWM Carry and Phase Ramps
+============================
+
+The short-pulse carry in forced conduction and the ramp step that moves the
+current of a joining or leaving phase were specified after release 1.1 and
+reviewed by one reviewer with no part in them, who read the requirements and
+the revised sections of the Block Specification. The findings are listed
+below.
+
+=====  ===========================================================  ========  ===========================================================  ==================================
+No.    Failing case                                                 Severity  Fix                                                          Covered by
+=====  ===========================================================  ========  ===========================================================  ==================================
+DW1    A phase that joins starts at zero current with the whole     medium    The first period start of a phase in RAMP_IN after it        ``dpwm``, ``top_ramp_nobal_*``,
+       on-count, so its mean stays half a ripple above the linear             joined takes half of Dp x P, so its ripple starts centred    ``top_bank_switch_*``
+       ramp (17.6 A of ripple at 400 kHz) and ends past its share.            on zero. The target is stated for continuous conduction
+       At 400 kHz the target failed for every share below 50 A
+DW2    A phase that joins in slot 0 has its first on-count          low       A phase takes its own step whenever it is in the switching   ``dpwm``, ``top_ramp_nobal_*``
+       computed before the wrap, outside the switching set of the             set of the phase manager. Only the counts behind the step
+       master period, so it took six ramp steps instead of seven              of the ON phases use the master period's set
+DW3    The on-count inputs were bounded in age but not timed, so a  medium    A turn counter names the phase whose inputs are taken, and   ``dpwm``
+       model could take another duty than the design, and the                 a start in cycle s uses those of the latest turn at or
+       slot bias integrators, which are exact per cycle, would                before s - 4. Balance trims change 26 cycles after the
+       then differ for good                                                   sharing quotient
+DW4    A period held by the overcurrent hold seemed to release the  low       None. The DPWM already pulses the truncated flag for a       ``dpwm``, ``protect``
+       truncation freeze of the integrator                                    period skipped for overcurrent, and the Block
+                                                                              Specification now says so where the freeze is defined
+DW5    With DUTY_MAX above (P - MIN_OFF) / P the on-count limit     low       The Block Specification states the bound that the settings   Not covered by a test
+       binds without a high flag, and the integrator winds up                 must keep. No register check was added
+DW6    MIN_ON + MIN_OFF above the period gives pulses that break    low       The Block Specification states that the sum must not         Not covered by a test
+       the minimum on time or the on-count limit                              exceed the smallest period, and what happens if it does
+=====  ===========================================================  ========  ===========================================================  ==================================
+
+8 Output-Rule Flag and Closed-Ramp End
+======================================
+
+The output-rule flag taken from a window mean of e against a margin that
+follows the load pulse, the end of the closed ramp on that flag, and the
+findings on the second preset were specified after release 1.1 and reviewed by
+one reviewer with no part in them, who read the requirements and the revised
+sections of the Block Specification and the Interface Specification. The
+findings are listed below.
+
+=====  ===========================================================  ========  ===========================================================  ==================================
+No.    Failing case                                                 Severity  Fix                                                          Covered by
+=====  ===========================================================  ========  ===========================================================  ==================================
+OF1    The revision of section 9.9 kept the forced-conduction row   medium    The start-up sections were rebased on the carry revision of  ``dpwm``, ``comp_flag``
+       that raises short on-counts to MIN_ON, which the carry                 9.9, and only the output-rule bullet changed
+       revision removes, so a model could not follow both
+OF2    The register and format tables predated the droop-filter     low       The tables were rebased on that revision. SKIP_K is u8 and   ``top_regs_*``, ``comp_flag``
+       revision, so a merge would drop LL_K or leave two reset                takes every value
+       values for SKIP_MARGIN
+OF3    The hand-over with the open ramp at its end did not require  low       None. RV is valid through SS_OPEN unless VREF is written     Not covered by a test
+       RV valid, although its preset uses RV                                  during soft start, which is not allowed, and the preset
+                                                                              then uses the RV last accepted
+OF4    SS_TIMEOUT written below the present count never fires in    low       The count is u24 and saturates. SS_TIMEOUT must not be       ``comp`` (timeouts), a write below
+       that soft start, and the width of the count was not given              written during soft start, like VREF and SS_STEP             the count is not tested
+OF5    The rise figures of the flag did not state the starting      low       The figures count from an output on its target with the      ``comp_flag``
+       window, so a step of one pulse at 0.3 A took 4 to 7 updates            window at zero, and give the light-load step its own figure
+       against the two stated
+=====  ===========================================================  ========  ===========================================================  ==================================

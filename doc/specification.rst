@@ -87,6 +87,8 @@ Calibrated current         s16       1/64 A
 Average accumulator        s24       calibrated LSB with 8 fraction bits
 Raw average                u16       Q12.4 of the raw code
 Total current              s20       1/64 A
+Droop filter state xf      s31       1/64 A with 11 fraction bits
+Filtered total current     s20       1/64 A
 Error sample               s10       0.5 mV, Vout minus the reference
 Filtered error             s16       Q10.6 of the error sample
 Vin sample                 u12       5 mV
@@ -97,6 +99,8 @@ Load-line resistance RLL   u16       2^-10 mOhm
 Droop                      u17       filtered-error LSB (2^-7 mV)
 Loop error e and ed        s18       filtered-error LSB, positive when Vout is low
 Target offset tgt          s18       filtered-error LSB, target below the setpoint
+Flag window sum S          s22       filtered-error LSB, sum of 16 values of e
+Margin pulse term PT       u18       filtered-error LSB
 Coefficients ki b0..b2 g   s24       scaled by 2^-12
 Coefficients a1 a2         s24       scaled by 2^-22
 Integrator I               s36       Q2.34
@@ -191,21 +195,61 @@ accepted in every loop state.
 An update takes the droop, FF, reciprocal RV, truncation flag, loop state and
 every configuration value it uses (VREF, SS_STEP, SS_TIMEOUT, SKIP_EN,
 SKIP_MARGIN, DUTY_MIN, DUTY_MAX and the fast-path settings) in the cycle in
-which its sample is accepted. An
-FF or RV strobed in cycle t is used by samples accepted in cycle t + 1 or
-later. The droop of a total-current update strobed in cycle t is used by
-samples accepted in cycle t + 4 or later, and an earlier sample uses the droop
-before it. The new duty leaves the compensator with ``o_duty_valid`` at most
-18 cycles after the sample is accepted, so that the time from the ADC strobe
-at the block port to the duty register of the DPWM is at most 20 cycles.
+which its sample is accepted. An FF or RV strobed in cycle t is used by
+samples accepted in cycle t + 1 or later. The droop of a total-current update
+strobed in cycle t is used by samples accepted in cycle t + 4 or later, and an
+earlier sample uses the droop before it. That droop takes RLL, LL_EN and LL_K
+from cycle t. The new duty leaves the compensator with ``o_duty_valid`` at
+most 18 cycles after the sample is accepted, so that the time from the ADC
+strobe at the block port to the duty register of the DPWM is at most 20
+cycles.
 Every term that uses only past samples is computed after the previous update.
 
 5.2 Loop error and droop
 ------------------------
 
-At every total-current update the droop is recomputed and then held.
+The droop is computed from the total current through a first-order low-pass
+filter, so that the setpoint does not follow the inductor-current swings of a
+fast-path pulse or a release ring. At every total-current update m the filter
+state xf and the droop are recomputed and then held until the next update.
+With k = LL_K,
 
-``droop = LL_EN ? min(rnd(RLL * max(itot, 0), 9), 2^17 - 1) : 0``
+``x[m] = LL_EN ? itot[m] : 0``
+
+``xf[m] = xf[m-1] + (((x[m] << 11) - xf[m-1]) >>> k)``
+
+``ifl[m] = rnd(xf[m], 11)``
+
+``droop[m] = min(rnd(RLL * max(ifl[m], 0), 9), 2^17 - 1)``
+
+The difference inside the shift is exact (s32). Each update moves xf towards
+x << 11 and never past it, so xf stays between its previous value and the
+input, needs no saturation, and ifl fits s20. The time constant of the filter
+is tau = 2^k x T, where T is the master period (P clock counts).
+
+The filter is exactly unity at DC. For an input held at x, ifl reaches x after
+a finite number of updates and stays there. From above, xf falls by at least
+one LSB per update until it equals x << 11. From below, it stops at most
+2^k - 1 LSB short of x << 11, which is less than half an LSB of ifl because k
+is at most 10. The droop of a steady load, and so the static load line, is
+therefore that of the unfiltered current, with no dead band or bias. At k = 0
+xf is x << 11 after every update and ifl equals x, so the current passes
+through unfiltered.
+
+xf resets to zero with the block and is kept in every loop state. While no
+phase switches the total current is zero, and xf decays to zero. LL_K, LL_EN
+and RLL are taken with the total-current strobe (section 5.1), and a write of
+each has the effect below.
+
+=============  ===============================================================
+Write          Effect
+=============  ===============================================================
+LL_K           Changes the time constant from the next update. xf keeps its
+               value, because its 11 fraction bits do not depend on k
+LL_EN          Changes the filter input, so the droop moves to its new value
+               with the time constant of the filter (in one update at k = 0)
+RLL            Scales the droop from the next update, as a step
+=============  ===============================================================
 
 The deviation of update n from the load-line setpoint (Vref - RLL x I) is
 
@@ -246,14 +290,22 @@ integrator freezes in any of these cases:
 
 An update is high when its Draw exceeds DUTY_MAX or its u is at the positive
 limit 2^23 - 1. It is low when its Draw is below DUTY_MIN or when its onepu
-is zero or less (section 5.4). Skip mode adds no low case, because the
-short-pulse carry of section 9.9 delivers every on-count below MIN_ON, so a
-lower u still lowers the charge. The flags of update n stand through any
+is zero or less (section 5.4). No other low case exists in any mode. The
+short-pulse carry of section 9.9 delivers every on-count below MIN_ON with
+diode emulation on or off, so a lower u lowers the delivered charge down to a
+duty of zero, and DUTY_MIN and DUTY_MAX are the true limits of the actuator
+as long as DUTY_MAX x P <= (P - MIN_OFF) x 65536 at every period in use.
+A larger DUTY_MAX is not flagged, and the integrator can then wind up
+against the on-count limit of section 9.3, so the settings must keep this
+bound.
+The flags of update n stand through any
 re-initialization at its end, the hand-over preset clears them, and OFF clears
 them.
 
 Protection keeps, for every phase p, a truncation run flag. A cycle in which
-``i_truncated[p]`` is high sets it. A period start of p (``i_period_start[p]``)
+``i_truncated[p]`` is high sets it. The DPWM pulses ``i_truncated[p]`` for a
+truncated pulse and for a period skipped for overcurrent (section 9.5), so a
+held period sets it too. A period start of p (``i_period_start[p]``)
 clears it when ``i_truncated[p]`` was high in no cycle from the previous
 period start of p up to and including this one. It is cleared in every cycle
 in which p is not in the switching set, and this clear wins over a set. Each rule takes effect in the
@@ -332,7 +384,10 @@ ramp r, limited to 65536, and gives
 
 An SS_OPEN update is the hand-over update when RV is valid and its raw error
 sample is inside the window ADC's range (above -512 and below 511), or when r
-has reached 65536 and the raw sample is below zero. The first open-ramp update
+has reached 65536 and the raw sample is below zero. The second case does not
+test RV. The loop leaves WAIT only with RV valid, and RV becomes not valid
+only after a write of VREF, which must not come during soft start. After such
+a write the hand-over preset uses the RV last accepted. The first open-ramp update
 can be the hand-over update (an output pre-biased inside the window), and the
 loop then goes from WAIT to SS_CLOSED in the cycle of its ``o_duty_valid``. It gives its ramp duty,
 and then the loop is preset. Below Vref the first closed update continues the
@@ -361,11 +416,25 @@ sections 5.2 to 5.4 with it. The output lags the target by
 target lies below the setpoint). The target holds when T[n] is set or when
 lag exceeds the band ``B = max(16 x tstep, 1024)``, and otherwise moves by
 tstep towards zero without passing it. A target that is already zero stays
-zero. The update is the last closed-ramp update when its tgt is zero, T[n] is
-clear and -64 <= e[n] <= B, so that the output is at most one raw ADC code
-above its target when diode emulation is released. B is at least 8 mV, well inside the UV and OV
-thresholds, and wide enough that a bank with a slow integrator, which leaves a
-few millivolts of tracking error in diode emulation, still finishes the ramp.
+zero. The update is the last closed-ramp update when all of the following
+hold:
+
+* its tgt is zero;
+* T[n] is clear;
+* the output-rule flag F[n] of section 5.5.1 is clear;
+* e[n] <= B.
+
+The end of the closed ramp and the output rule take the same flag, so no band
+lies between them. Once the target has reached the setpoint, an output whose
+window mean stays the margin M or more above it keeps the loop in SS_CLOSED,
+the output rule
+skips while every switching phase is in discontinuous conduction, and the load
+discharges the output. SS_TIMEOUT bounds this wait. An output that does not
+come down in time, because another source holds it up or no load draws from
+it, stops the rail with SS_TIMEOUT instead of being handed to forced
+conduction. B is at least 8 mV, well inside the UV and OV thresholds, and wide
+enough that a bank with a slow integrator, which leaves a few millivolts of
+tracking error in diode emulation, still finishes the ramp.
 
 The hold keeps the target within reach of an output whose current is limited,
 and lets a pre-biased output above the setpoint come down at the rate of its
@@ -381,45 +450,61 @@ Update                     ``o_ss_skip``
 =========================  ================================================
 SS_OPEN                    Set when the raw error sample is zero or more
                            (Vout at or above Vref)
-SS_CLOSED                  Set when e[n] <= -SKIP_MARGIN
-CLOSED with SKIP_EN set    Set when e[n] <= -SKIP_MARGIN
+SS_CLOSED                  F[n] (section 5.5.1)
+CLOSED with SKIP_EN set    F[n]
 Any other                  Clear
 =========================  ================================================
 
-SKIP_EN and SKIP_MARGIN are the values of the accept cycle. The flag of the
-last closed-ramp update therefore holds into CLOSED until the first CLOSED
-update. In CLOSED with the error filter off (ERR_SHIFT 0) and the load line
-off, e moves in steps of 64, so every SKIP_MARGIN from 1 to 64 sets the flag at
-one ADC code (0.5 mV) above the target. A SKIP_MARGIN above 64 leaves a band
-between one code and the margin in which the output rule does not skip and
-the closed ramp, which ends only with the output at most one code above its
-target, does not end, so that a lightly loaded output can hold soft start
-until SS_TIMEOUT. At two codes (128) this was seen at 8 phases and light load.
+SKIP_EN, SKIP_MARGIN and the pulse term of the margin are the values of the
+accept cycle. F[n] is clear at
+the last closed-ramp update, so ``o_ss_skip`` is clear from the end of soft
+start until the first CLOSED update.
 
 In SS_OPEN the DPWM skips every pulse while the flag is set. This
 keeps a pre-charged output from being sunk through the low-side switches,
 and keeps a lightly loaded output from overcharging under open-loop duty. An
 output held above the window by another source keeps the loop in SS_OPEN with
-every pulse skipped. In SS_CLOSED and CLOSED the flag means that the output is
-at least SKIP_MARGIN above its target, and the DPWM skips a pulse on it only
-under the output rule of section 9.9, which needs every switching phase in
+every pulse skipped. In SS_CLOSED and CLOSED the flag means that the output
+lies on average at least the margin M above its target, and the DPWM skips a
+pulse on it only under the output rule of section 9.9, which needs every switching phase in
 discontinuous conduction. Diode emulation is released, and undervoltage
 counted (section 11.2), only in CLOSED.
 
 The duty of a lightly loaded phase in diode emulation is lower than the duty
 of continuous conduction, so when SKIP_EN is clear the last closed-ramp update
 is followed by a second preset that raises u to the measured output where it
-is lower. While the target climbs, P carries a share of u that belongs to the
-ramp rate, and it would leave with the ramp. The last closed-ramp update
-therefore also re-initializes the loop as a bank change does (section 5.8),
-with the u'[n] of the second preset, whatever SKIP_EN says, so that the
-integrator takes over the operating point.
+is lower.
 
 ``I[n] = sat((um[n] << 12) - (P[n] << 4), 36)`` when um[n] > u[n]
 
 With SKIP_EN set, with T[n] set, or with um[n] <= u[n], I is kept. The u of
 the loop after this preset is u'[n], which is um[n] where the preset acted and
 u[n] otherwise.
+
+The preset is needed where the closed ramp leaves the integrator far below the
+duty of the measured output. An output pre-biased above the setpoint comes
+down with every pulse skipped and reaches the end of the ramp with the duty
+near zero and no inductor current, and forced conduction at that duty would
+sink it to undervoltage. A phase that lags its target in continuous
+conduction is also helped. At 30 A per phase on one phase, lagging by 8 mV,
+the preset raises D from 4099 to 4502 and keeps the output within 10 mV of its
+target, against about 15 mV without it. Near light load the same preset steps the
+duty up. The inductor currents enter forced conduction from the zero valley of
+discontinuous conduction, so that at the duty of the measured output each
+phase carries half its ripple (about 8.8 A at 400 kHz) whatever its load. At
+two phases, 400 kHz, 5 A per phase, 10.8 V and a pre-bias of 0.7 V the preset
+raised D from 4301 to 4443 at the release, and the output peaked 10.55 mV above
+its target, against 7.49 mV with u kept. The update alone cannot tell these
+cases apart. Neither the sign of the window mean nor the conduction flags of
+the phases separate them, because at the end of the ramp the phases of the
+light case still carry the ramp current near the boundary of continuous
+conduction.
+
+While the target climbs, P carries a share of u that belongs to the ramp rate,
+and it would leave with the ramp. The last closed-ramp update therefore also
+applies the DC re-initialization of section 5.8, with the u'[n] of the second
+preset, whatever SKIP_EN says, so that the integrator takes over the operating
+point.
 
 Every update reports its u[n] and I[n] (``o_u``, ``o_integ``, I shown as
 I >>> 12) as the law computes them, before any preset or re-initialization
@@ -432,9 +517,11 @@ the cycle the loop leaves OFF, the sample of the last closed-ramp update
 included. When a sample accepted outside OFF and CLOSED brings the count to
 exactly SS_TIMEOUT x 256, it raises ``o_ss_timeout`` for one cycle, the cycle
 after the accept, and protection latches the rail cause SS_TIMEOUT (section
-11.2). SS_TIMEOUT is read in each accept cycle, so a value written below the
-present count takes effect at the next soft start. An SS_TIMEOUT of
-zero never times out. The reset value, 64, allows 16,384 updates (1.64 ms),
+11.2). The count is u24 and saturates at 2^24 - 1. SS_TIMEOUT is read in each
+accept cycle, so a value written below the present count takes effect only at
+the next soft start, and that soft start is then bounded by nothing. SS_TIMEOUT
+must therefore not be written during soft start, like VREF and SS_STEP. An
+SS_TIMEOUT of zero never times out. The reset value, 64, allows 16,384 updates (1.64 ms),
 which covers the ramp at the reset SS_STEP, the wake of the slowest stage and
 the discharge of a 0.9 V pre-bias by a light load. An output that another
 source holds above the target, or an output held in current limit through
@@ -443,6 +530,156 @@ output capacitance during soft start (about 29 A at the reset value with
 4 mF), which, with the load, must stay below the overcurrent limits of the
 phases that start. VREF and SS_STEP must not be written during soft start. A
 write there takes effect at the next update as a step.
+
+5.5.1 Output-rule flag
+~~~~~~~~~~~~~~~~~~~~~~
+
+The output rule of section 9.9 and the end of the closed ramp take one flag
+F[n]. It compares the mean of e over the last 16 updates of the closed states
+(1.6 us at 10 MS/s, about one switching period) with a margin M that is
+SKIP_MARGIN plus about one pulse of the present load. A skipped pulse removes
+the charge of one pulse from the output, so a margin below one pulse would
+let the rule and the loop cycle, and a flag on a single sample would be set
+by ripple and noise while the output sits on its target (section 5.5.2).
+
+The window holds 16 entries w[0] to w[15] of the e format (s18), w[0] the
+newest, and their exact sum S (s22). Each SS_CLOSED and CLOSED update n forms
+
+``S[n] = S[n-1] + e[n] - w[15]``
+
+``F[n] = (S[n] + (M[n] << 4) <= 0) and (e[n] <= 0)``
+
+so that F[n] is set when the mean S[n] / 16 is -M[n] or less and the newest
+sample does not lie below the target. The comparison is exact, with no
+division or rounding. At the end of the update, in the cycle of
+``o_duty_valid``, the window shifts by one entry and w[0] takes e[n]. The
+newest-sample term clears the flag at the first update whose sample shows the
+output below its target, so that the lag of the window cannot hold a skip
+through a falling output.
+
+The window changes only as listed below.
+
+==============================================  ==============================================
+Event                                           Window
+==============================================  ==============================================
+Reset, OFF                                      Every entry and S are zero
+Update in WAIT or SS_OPEN                       Every entry and S are zero
+Hand-over update                                Every entry and S are zero, as e[n] and e[n-1]
+                                                are zeroed by the hand-over preset
+SS_CLOSED or CLOSED update                      Shifts in e[n] and keeps S[n]
+Interrupted update (section 5.5)                No change
+==============================================  ==============================================
+
+The window therefore runs on through the change from SS_CLOSED to CLOSED,
+bank changes, commits, the second preset and the fast path, and in CLOSED
+whatever SKIP_EN says, so that a write of SKIP_EN from 0 to 1 in CLOSED finds
+a full window. The first SS_CLOSED update has S[n] = e[n], so that its flag is
+set only when e[n] <= -16 x M[n], and the window fills over the next 15
+updates.
+
+The margin is
+
+``M[n] = SKIP_MARGIN + PT``
+
+``PT = (min(q, 65535) * P * SKIP_K) >> 16`` (u18)
+
+where q is the sharing quotient of section 6.2 (the current of one phase at
+full weight, 1/64 A) and P the PERIOD register. PT is zero after reset and in
+OFF. In every other state it is recomputed from each ``o_share_valid`` with
+the P and SKIP_K of that cycle, and it is presented from the third cycle after
+the strobe. An update takes SKIP_MARGIN and PT in its accept cycle, so M[n] is
+u19. One pulse of a phase carrying I in discontinuous conduction raises the
+output by I x T / C, which is ``q * P / 720`` e units for C = 4 mF at 360 MHz.
+The reset SKIP_K of 114 (2^16 x 1.25 / 720) sets PT to 1.25 pulses of that
+capacitance, and SKIP_K scales with 1 / C for another output capacitance.
+SKIP_K is u8 and every value from 0 to 255 is taken. SKIP_K of zero leaves
+the margin at SKIP_MARGIN. SKIP_MARGIN is u12 in e units (2^-7 mV), writes of
+1 to 4095 are taken, and its reset value is 16 (0.125 mV).
+
+5.5.2 Flag margin
+~~~~~~~~~~~~~~~~~
+
+The flag must stay clear while the integrator holds the output on its target,
+and must set within about one pulse when the output rises above it. The
+figures below are computed for the plant (100 nH per phase, 4 mF, 0.1 mOhm
+ESR, 0.75 V out, 10.8 to 13.2 V in) in steady discontinuous conduction, with
+the pulses of the switching phases spaced by their slots. A phase carrying I
+at period T delivers Q = I x T in each pulse, with a peak current
+
+``Ipk = sqrt(2 Q (Vin - Vout) Vout / (L Vin))``
+
+and conducts for ``Ipk L Vin / ((Vin - Vout) Vout)``. It enters continuous
+conduction above ``Ib = Vout (1 - Vout / Vin) T / (2 L)``, 8.7 to 8.8 A at
+400 kHz and 3.5 A at 1 MHz, where the rule is off. The window ADC samples
+every 100 ns and rounds to 0.5 mV, and the plant adds Gaussian noise of
+0.3 LSB rms before the rounding, so that one sample carries about 0.42 LSB rms
+and a 16-update mean about 0.10 LSB rms from the ADC alone. The filter of
+section 4.4 passes the sample unchanged at the reset ERR_SHIFT of 0.
+
+The table below gives, for 0.3 to 5 A per phase at 400 kHz and 0.3 to 2 A at
+1 MHz, the peak-to-peak output ripple and how often a flag would be set at a
+period start by ripple and ADC noise alone, with the mean output on its
+target. The decision uses the newest update whose sample is at least 20
+cycles old. Each rate is the mean over the phases and sampling offsets, with
+the rate of the worst phase in brackets.
+
+======  ==============  ====================  ====================  =====================
+Phases  Ripple (mV)     One sample, 1 code    One sample, 2 codes   16-update mean,
+                                                                    quarter code
+======  ==============  ====================  ====================  =====================
+1       0.21 to 1.84    2.1 % (4.5 %)         0 (0)                 0.5 % (1.6 %)
+2       0.21 to 1.29    1.9 % (4.3 %)         0 (0)                 1.6 % (4.9 %)
+4       0.19 to 1.16    8.7 % (23.3 %)        0 (0)                 2.7 % (5.8 %)
+8       0.17 to 0.93    23.3 % (67.5 %)       0.1 % (1.0 %)         2.2 % (5.3 %)
+======  ==============  ====================  ====================  =====================
+
+The single sample at one code, the rule of release 1.1, is set at 23 % of
+the period starts at 8 phases, 400 kHz and 5 A per phase, and each skip there
+removes a whole pulse (12.5 uC, 3.1 mV), which the loop makes up with wider
+pulses. The output then sat 0.5 to 0.75 mV low. The loop adds a wander of its
+own to the ripple. In the closed loop at that point, with the rule held off,
+the 16-update mean of e has a standard deviation of about 0.35 codes, three
+times the ADC figure, and reaches one code below the target about once in a
+hundred updates. A fixed margin of a quarter, one or two codes of mean still
+let the rule skip there, and the output then dipped by a pulse, the loop
+overshot by about a pulse, and the rule skipped again, so that the output
+cycled about the target at the switching frequency with a mean error of up to
+0.5 mV. A margin above one pulse (4 mV at 8 codes) stopped the cycle, with
+the mean error within 0.02 mV.
+
+At light load a small margin is needed instead. When the integrator gives
+more duty than discontinuous conduction needs, after a load step down or the
+preset of continuous conduction, the rule skips until the window mean falls
+below the margin, and each pulse that follows lifts the output by its own
+charge, so the output is held near the margin plus half a pulse until the
+integrator has wound down at ki x e. At 0.3 A on one phase at 1 MHz the
+integrator takes several milliseconds, a pulse at its duty lifts the output
+about 0.75 mV, and a margin of 4 mV held the output 4 mV high, one code
+0.7 mV high and a quarter code about 0.4 mV high.
+
+A margin that follows the pulse of the present load meets both. PT is
+1.25 pulses, 3.9 mV at 8 phases, 400 kHz and 5 A per phase, and 0.09 mV at
+0.3 A on one phase at 1 MHz, where SKIP_MARGIN dominates. The ripple and the
+noise set F[n] at the rates of the last column of the table only where the
+margin is a quarter code, at the lightest loads, and a skip there removes a
+pulse smaller than the margin.
+
+The rise is caught as follows. An output that sits on its target, with the
+window at zero, and then rises at s codes per update sets F[n] after k updates,
+counted from the start of the rise, with ``s k (k + 1) / 2 >= M / 4`` codes
+(M in e units). Under the preset of continuous conduction
+at 8 phases, 400 kHz and 5 A per phase, each phase delivers about 8.8 A against
+5 A, the output rises at 7.6 mV/us (1.5 codes per update), and PT is 6.9 mV
+at 8.8 A per phase. The loop alone holds this overshoot to about 4 mV in the
+start-up tests, so the rule does not act there. At light load the margin is
+a fraction of a millivolt. A step of one pulse at the integrator's duty from
+an output on its target (0.75 mV at 0.3 A on one phase at 1 MHz, M of 28)
+sets F[n] after 4 to 7 updates, as the ADC rounds the step to one or two
+codes. An output that the rule already holds near the margin has its window
+near -16 x M, and there F[n] sets within two updates of the next pulse. The rule then skips at each period start while every switching phase
+is in discontinuous conduction, and the pulses already under way end on their
+own, so the overshoot is bounded by the margin, about 1.25 pulses, and one
+more pulse.
 
 5.6 Fast path
 -------------
@@ -532,21 +769,81 @@ add up in one direction. The comp bench measures both figures.
 
 Four banks each hold ki, b0, b1, b2, a1, a2 and g, where g is the DC gain of
 P from e (``(b0 + b1 + b2) / (1 + a1 + a2)``, scaled like b0). Software writes a
-shadow set and commits it to one bank with a single write. The active bank is
-the one that the phase manager selects from BANK_MAP for the switching phase
-count. The loop runs its law in SS_CLOSED and CLOSED, the closed states.
+shadow set and commits it to one bank with a single write. The commit takes
+all seven shadow values in the cycle of its COEF_COMMIT write, and shadow
+writes while it is pending change only the shadow set. The active bank is the
+one that the phase manager selects from BANK_MAP for the switching phase
+count. The phase manager raises a bank change whenever the switching count,
+or the bank that BANK_MAP gives for it, changes (section 8.3), so a BANK_MAP
+write that changes the bank of the present count is a bank change like any
+other. The loop runs its law in SS_CLOSED and CLOSED, the closed states.
 
 A request (a bank change ``i_bank_change``, or a commit) is judged by the loop
 state in its own cycle. A request in a closed state in cycle t takes effect at
 the end of the first update whose sample is accepted after cycle t, once that
-update has given its duty. Several requests before one boundary give one
-re-initialization. In any other state a request takes effect in the cycle
-after it, and an update that is already under way when the loop leaves the
-closed states applies nothing. A commit to a bank that is not active only
-writes the bank. A bank change, or a commit to the active bank, in a closed
-state re-initializes the state from update n so that the duty does not step
-while the error is steady. The integrator is moved only within its freeze
-rules, and P takes the rest.
+update has given its duty. Several requests before one boundary take effect
+together. In any other state a request takes effect in the cycle after it, and
+an update that is already under way when the loop leaves the closed states
+applies nothing. A commit to a bank that is not active only writes the bank.
+Requests still pending when the loop leaves the closed states apply at once
+with no shift. A commit while one is pending is ignored, and the register
+file refuses it. At the hand-over update the loop is not yet closed, so a
+request judged there applies at once and the hand-over preset stands.
+
+Only the updates of the closed states read the coefficients. Because a
+request in a closed state takes effect only at an update boundary, every
+closed update runs one bank from its accept to its duty, and the past terms
+of the next update are computed with the bank that is active after the
+boundary. The updates of OFF, WAIT and SS_OPEN read no coefficient, and the
+hand-over preset sets P and both histories to zero (section 5.5), so a change
+before or during the hand-over update leaves no DC part of P to shift.
+
+A bank change, or a commit to the active bank, in a closed state shifts the DC
+part of P into the new bank at the end of update n, so that the duty does not
+step while the error is steady. The histories of P and e are kept. Both P taps
+move by the change of the DC part and the integrator by the opposite amount.
+The transient part of P, which the old bank built from a recent change of e,
+stays in P and decays with the poles of the new bank. g_old is the g of the
+coefficients that ran update n, and g_new the g of the bank that is active
+after the boundary (the committed g for a commit to the active bank).
+
+``gd = g_new - g_old`` (s25)
+
+``d = term(gd, e[n], 4)`` (P units)
+
+``P0 = P[n] + d``, ``P1 = P[n-1] + d``, ``Is = I[n] - (d << 4)``
+
+These sums are exact. The shift sets P[n] = P0, P[n-1] = P1 and I[n] = Is,
+unless one of the conditions below holds, and then nothing moves.
+
+* d is zero.
+* P0 or P1 lies outside s32, or Is outside s36.
+* The fast path is active after update n.
+* d is negative, so that I would rise, and update n is high or T[n] is set.
+* d is positive, so that I would fall, and update n is low.
+
+These are the freeze rules of the integrator (section 5.3) applied to the
+direction of the shift. e[n] and e[n-1] are kept in every case, and the high
+and low flags of update n stand. I + (P[n] << 4) is the same before and after,
+so the u that the loop continues from is u[n] bit for bit whether the shift
+applies or not, also while the truncation freeze or a clamp holds the
+integrator. A withheld shift leaves
+the DC part of P to settle to g_new x e through the new bank's own recursion.
+A change to a bank with the same g, which includes the active bank with
+unchanged coefficients, moves nothing and only changes the coefficients that
+update n + 1 runs. A bank change and a commit that meet at one boundary give
+one shift, with the g_new of the bank that is active after the boundary.
+
+Update n + 1 then runs the law with the new coefficients. With e steady and P
+at its DC value g_old x e, P stays at g_new x e, and u[n + 1] differs from u[n]
+only by the integrator's increment and the roundings of g and of the P
+recursion.
+
+The last closed-ramp update (section 5.5) uses a DC re-initialization
+instead, which also moves the transient part of P into the integrator.
+Here u'[n] is the u'[n] of the second preset of section 5.5, I[n] is the
+integrator after that preset, and g is the g of the bank that is active after
+the boundary.
 
 ``Pdc = sat(term(g, e[n], 4), 32)``
 
@@ -559,22 +856,9 @@ is active after update n
 ``I[n] = I'``, ``P[n] = P[n-1] = sat(((u'[n] << 12) - I') >>> 4, 32)``,
 ``e[n-1] = e[n]``
 
-Here u'[n] is u[n], or the u'[n] of the second preset of section 5.5 when the
-re-initialization meets it at the last closed-ramp update, and I[n] in the
-limits is the integrator after that preset. When I' equals Ir,
-P is Pdc. At the hand-over update the loop is not yet closed, so a request
-judged there applies at once and the hand-over preset stands.
-
-Every bank change request re-initializes in a closed state, even to the bank
-that is already active. Requests still pending when the loop leaves the
-closed states apply at once without re-initialization. A commit while one is
-pending is ignored, and the register file refuses it.
-
-Update n + 1 then runs the law with the new coefficients. With a steady e and
-I' = Ir its u differs from u'[n] only by the integrator's increment and the
-rounding of g. A bank change and a commit that meet at one boundary give one
-re-initialization with the coefficients of the bank that is active after the
-boundary.
+When I' equals Ir, P is Pdc. A bank change or a commit that meets the last
+closed-ramp update at one boundary takes no shift of its own, because the DC
+re-initialization already sets P from the g of the new bank.
 
 5.9 Fast-path settings
 ----------------------
@@ -664,6 +948,80 @@ so that enabling a trigger alone gives a bounded pulse. SETTLE_BAND resets to
 256 and SETTLE_COUNT to 25. A write of FP_SETTLE with either field outside its
 range is refused. The fast path carries load steps only. A load release is
 left to the voltage loop.
+
+5.10 Droop-filter settings
+--------------------------
+
+Unfiltered (LL_K = 0), the setpoint follows the sensed phase current. After a
+load release the phase current lies below the load while the output gives back
+its overshoot, so the setpoint rises past the load line, and each fast-path
+pulse then swings the current and the setpoint with it. With the load line on
+and the fast path enabled the level trigger entered 37 to 47 times after a
+release (``top_fp_release_*_ll1_*``). LL_K sets how far the droop follows such
+a swing.
+
+A fast-path pulse of eight phases raises the total current by about 270 A
+(dI) within one total-current update. The phases can lower it again no faster
+than N x Vout / L (8 x 0.75 V / 100 nH, 60 A/us), so the filter input carries
+the excursion as a falling series of samples, one per master period T, from
+the one that sees the whole pulse.
+
+``s_i = max(dI - 60 A/us x i x T, 0)``, i = 0, 1, 2, ...
+
+With fewer phases the pulse and the rate of fall shrink together, so the
+series is no longer and no larger. Each sample moves xf by at most its own
+excursion over 2^k, so one pulse moves the droop by at most RLL x S / 2^k,
+where S is the sum of the s_i. The first term alone, 270 A x RLL / 2^k, is the
+step at the update that sees the pulse (54 mV / 2^k at 0.2 mOhm, RLL 205).
+
+The criterion is that one fast-path pulse moves the droop by no more than the
+smallest SETTLE_BAND, 1 mV (128 e units). The pulse then neither clears the
+settle count of the slope trigger nor adds more than 1 mV to the e that the
+level trigger compares with FP_ENTRY (at least 20 mV), so a pulse cannot trip
+the next one through the setpoint. It needs
+
+``2^k >= RLL x S / 1 mV``, that is ``tau >= RLL x S x T / 1 mV``
+
+S x T is 975 A us at 400 kHz (S = 390 A), 900 A us at 500 kHz, 787.5 A us at
+800 kHz and 750 A us at 1 MHz (S = 750 A), so at 0.2 mOhm the time constant
+must be at least 195 us at 400 kHz and 150 us at 1 MHz. S x T grows with the
+period, so the smallest time constant at which the fast path may run with the
+load line on, at every frequency from 400 kHz to 1 MHz, is 195 us at
+0.2 mOhm. It scales with RLL.
+
+The bound and the largest movement of the droop of section 5.2 for one pulse
+on a steady 120 A at 0.2 mOhm, computed bit for bit, are listed below.
+
+====  ==========================  ==========================  ==========================
+k     400 kHz (P = 900)           500 kHz (P = 720)           1 MHz (P = 360)
+====  ==========================  ==========================  ==========================
+5     80 us, 2.44 mV, 2.38 mV     64 us, 2.82 mV, 2.68 mV     32 us, 4.69 mV, 4.30 mV
+6     160 us, 1.22 mV, 1.21 mV    128 us, 1.41 mV, 1.38 mV    64 us, 2.35 mV, 2.24 mV
+7     320 us, 0.61 mV, 0.61 mV    256 us, 0.70 mV, 0.70 mV    128 us, 1.17 mV, 1.15 mV
+8     640 us, 0.30 mV, 0.30 mV    512 us, 0.35 mV, 0.35 mV    256 us, 0.59 mV, 0.58 mV
+====  ==========================  ==========================  ==========================
+
+Each entry gives tau, the bound RLL x S / 2^k and the movement. The
+recommended LL_K at 0.2 mOhm is 7 at 400 kHz (tau 320 us) and 8 at 1 MHz
+(tau 256 us). At any other period the smallest k with 2^k >= RLL x S / 1 mV
+applies (7 at 500 kHz and at 800 kHz). Because k counts master periods, a
+setting made for 400 kHz is 2.5 times shorter at 1 MHz and must be raised
+when the period is lowered. The register file does not enforce the minimum,
+because it depends on RLL and PERIOD. With both fast-path triggers off any k
+in the range may be used, and k = 0 gives the unfiltered droop.
+
+The filter delays the load line after a real load change as well. The droop
+comes within 0.05 mV of its final value about tau x ln(RLL x dI / 0.05 mV)
+after a change dI, 6.5 tau for 40 to 200 A at 0.2 mOhm (2.08 ms at 400 kHz
+and k = 7, 1.66 ms at 1 MHz and k = 8), and a static-accuracy measurement with
+the load line on starts its window after that. The fast path still acts on the
+real undershoot of a load step, because the setpoint moves down only slowly.
+
+LL_K is the field RLL[19:16]. Its reset value is 0, and its range is 0 to 10.
+The 11 fraction bits of xf keep the shortfall of section 5.2 below half an LSB
+up to k = 10, and 10 covers a load line of 1.3 mOhm at 1 MHz by the rule
+above. A write of RLL with LL_K
+above 10 is refused, and neither field changes.
 
 6 Divider
 =========
@@ -852,8 +1210,8 @@ than DWELL ticks later. The mode change never removes phases in one step,
 which a user expects because the estimate may lag a load that fixed mode was
 carrying.
 
-8.6 Current balance
--------------------
+8.6 Current balance and ramps
+-----------------------------
 
 The balance loop runs at every sharing-quotient update (``i_share_valid``)
 with the quotient S and the averages in that cycle. A phase integrates when it
@@ -880,12 +1238,110 @@ every ON phase. The trim of an ON phase is
 where ``pterm = (BAL_KP * err) >>> 10`` for an integrating phase and zero for
 a frozen one. A phase in RAMP_IN or RAMP_OUT holds its accumulator and has
 ``trim = clamp(tacc >>> 8, -BAL_LIM, BAL_LIM)``. The trims of switching phases
-change only at a balance update, all together, at most 32 cycles after
-``i_share_valid``. A phase that leaves the switching states has its
+change only at a balance update, all together, in cycle t + 26 for an
+``i_share_valid`` in cycle t. A phase that leaves the switching states has its
 accumulator and trim cleared within two cycles. A truncation in the cycle
 before ``i_share_valid`` counts for that update, and ``i_fast`` is taken in the
 cycle of ``i_share_valid``. An ``i_output_skip`` pulse counts for the update
 whose ``i_share_valid`` comes in the same cycle or later, and for no other.
+
+A phase that joins or leaves moves its current by a ramp step A added to its
+on-count product (section 9.3), so that its current follows its weight over
+its ramp in every mode, with the balance loop on or off. The balance loop
+alone cannot do this, because a trim is at most BAL_LIM and the ramping
+phases hold theirs. A is a feed-forward term. One count of on-time moves the
+current of a 100 nH phase by Vin / (360 MHz x 100 nH), 0.333 A at 12 V, so
+one ampere per period takes 3 counts at 12 V.
+
+At every total-current update (``i_itot_valid``), with itot and the number N
+of phases in the switching set of the phase manager in that cycle
+(``i_n_switching``), the share q (1/64 A) and the two steps (on-counts with
+16 fraction bits, u22) are
+
+``q = (N == 0) ? 0 : (max(itot, 0) * RCP[N] + 2^15) >> 16``
+
+``R_OUT = min(384 * q, 2^22 - 1)``
+
+``R_IN = min((3511 * q + 4) >> 3, 2^22 - 1)``
+
+with RCP of the table above. R_OUT moves one eighth of the share per period
+and R_IN one seventh (3511 / 8 is 3 x 2^16 / (64 x 7) rounded), because a
+phase in RAMP_OUT starts eight periods with a weight of 1 or more, and a
+phase in RAMP_IN starts seven before it reaches ON (each of its period starts
+raises the weight, from 1). q, R_OUT and R_IN reset to zero, and the values
+of an update strobed in cycle t hold from cycle t + 3.
+
+The DPWM forms the steps from its inputs ``i_switching``, ``i_ramp`` and
+``i_ramp_in``. A phase is in the switching set of the phase manager when
+``i_switching[p]`` is high. Within that set it is in RAMP_IN when
+``i_ramp_in[p]`` is high, in RAMP_OUT (with a weight of 1 or more, because a
+phase at weight 0 has left the set) when ``i_ramp[p]`` is high and
+``i_ramp_in[p]`` low, and ON when both are low. In every cycle, with
+n_in, n_out and M the numbers of phases in RAMP_IN, RAMP_OUT and ON that are
+also in the switching set of the master period (section 9.1),
+
+``C = (M == 0) ? 0 : rnd((n_out * R_OUT - n_in * R_IN) * RCP[M], 16)``
+
+and the step of phase p is given below.
+
+===============================================  ===========================
+Phase p                                          A[p] (s26, counts x 2^16)
+===============================================  ===========================
+RAMP_IN                                          R_IN
+RAMP_OUT                                         -R_OUT
+ON                                               C
+Outside the switching set of the phase manager   0
+===============================================  ===========================
+
+The A[p] of cycle t is formed from the inputs, the membership of the master
+period, the counts, R_OUT and R_IN of cycle t - 2, and A resets to zero. A
+phase takes its own step whether or not it is yet in the switching set of
+the master period, so that a phase that joins in slot 0, whose first start
+is computed before the wrap, takes R_IN at all seven of its starts in
+RAMP_IN. The counts take only phases in the switching set of the master
+period, so that the ON phases start to take the opposite steps once the new
+phase switches. Between them the ON phases take the opposite of the steps of
+the ramping phases, so the volt-seconds of a master period and the voltage
+loop hardly see the ramp, and the ON phases pick up the current that a shed
+phase gives up. At the first and last period of a ramp an ON phase may take
+one opposite step more or fewer than the ramping phase, depending on the
+order of the slots. The steps act in every loop state and do not depend on
+the balance registers, the fast path or protection. A step that takes prod
+below zero is cut there (section 9.3), so a phase in RAMP_OUT that carries
+more than about 8 x Vout x T / L (60 A at 1 MHz) takes longer than its ramp
+to reach zero.
+
+A phase that joins has no current, and a pulse of the whole on-count from
+zero current would leave its mean current half a ripple above zero for the
+whole ramp and past its share at the end by dI / 2, where
+dI = (Vin - Vout) x Vout / (Vin x L x f) is the ripple (17.6 A at 400 kHz
+and 7.0 A at 1 MHz and 12 V). The first period start of a phase in RAMP_IN
+after it joined the switching set of the master period therefore takes half
+of Dp x P (section 9.3), so that the ripple of the phase starts centred on
+zero.
+
+The step assumes 100 nH and 12 V and leaves out the DCR. At 10.8 V and
+13.2 V a ramp moves 0.9 and 1.1 times its share. A phase whose ramp ends
+short of its share reaches it through the balance loop, or with the loop off
+through its DCR with L / DCR (200 us, section 8.8). A phase that enters
+RAMP_OUT after the on-count of its next period start was computed (section
+9.3) starts only seven periods with the step, so it ends with about one
+eighth of its share, which then decays while it is LOW and TRI.
+
+The ramps meet the following target in the plant of the Test Plan in
+continuous conduction, with 100 nH per phase and Vin from 10.8 to 13.2 V,
+with the balance loop off (BAL_KP, BAL_KI and BAL_LIM zero) and with it on.
+For a phase in RAMP_OUT, I0 is its mean current over its last period before
+its first period start in RAMP_OUT, and the linear ramp falls from I0 at
+that start to zero eight of its periods later. For a phase in RAMP_IN, I0 is
+the mean per-phase current of the switching phases over its first period in
+ON, and the linear ramp rises from zero at its first period start to I0
+seven of its periods later. Over each period of the ramp, the mean current
+of the phase lies within 0.25 x I0 of the mean of the linear ramp over that
+period. Under diode emulation the current of a phase cannot fall below zero
+and returns to zero in every period of discontinuous conduction, so a
+phase's current there follows its on-count and not a ramp, and the target
+does not apply. The steps and the halved first start act there as well.
 
 8.7 Balance settings
 --------------------
@@ -1090,13 +1546,24 @@ the cycle of each period start, skipped periods included.
 -----------------------
 
 Each phase latches its on-count at its period start. The count is computed
-ahead through one shared multiplier from a duty, slot bias correction c
-(section 9.8) and trim that are at most 16 cycles old, the duty and c being
-taken in the same cycle.
+ahead through one shared multiplier. A turn counter, zero in the first cycle
+after reset and advanced by one in every cycle modulo 8, names the phase
+whose inputs are taken in each cycle. The inputs of phase p are the duty
+register D, the slot bias correction c (section 9.8), the trim, the ramp
+step A (section 8.6), the first-start flag f and the period P that the next
+wrap applies (section 9.1), all of one cycle c0 in which the turn counter is
+p. A period start of phase p in cycle s uses the inputs of the latest such
+cycle c0 with c0 <= s - 4.
 
 ``Dp = clamp(D + c + trim, 0, 65535)``
 
-``prod = Dp * P``, ``base = prod >> 16``, ``frac = prod & 0xFFFF``
+``prod = max(((Dp * P) >> f) + A, 0)``, ``base = prod >> 16``,
+``frac = prod & 0xFFFF``
+
+f is 1 when phase p is in RAMP_IN (``i_ramp_in[p]``) and has not started a
+period since it was last outside the switching set of the master period,
+and 0 otherwise (section 8.6). A is zero for every phase while none ramps,
+so that prod is then Dp * P.
 
 ``{carry, acc} = acc + frac`` (acc is u16, reset to zero and cleared whenever
 the phase leaves the switching set)
@@ -1104,11 +1571,16 @@ the phase leaves the switching set)
 ``on = base + carry``
 
 The accumulator advances at every period start, skipped periods included.
-The on-count is then limited.
+The rows of section 9.9, the fast path and truncation all act on the on-count
+of this start. The on-count is then limited.
 
-* If on < MIN_ON, the short-pulse carry decides the period in skip mode
-  (section 9.9), and otherwise on = MIN_ON.
+* If on < MIN_ON, the short-pulse carry of section 9.9 decides the period,
+  with diode emulation on or off. No on-count is raised to MIN_ON.
 * on is at most P - MIN_OFF.
+
+MIN_ON + MIN_OFF must not exceed the smallest period in use. If it does, a
+pulse still lasts MIN_ON (section 9.7) and the next period start waits for
+MIN_OFF after it (section 9.2), so periods are lost.
 
 Skip mode is SKIP_EN, or the loop in any state but CLOSED. Section 9.9 gives
 every reason to skip a period and the order in which they apply.
@@ -1200,9 +1672,11 @@ c = 0 instead when any of the following holds in that cycle.
   that the next wrap clears the integrators, or it is the wrap cycle in which
   they are cleared.
 
-The ramp weight of a phase (section 8.2) acts only on N8 and the sharing
-quotient (section 6.2). Dp never carries it, and a phase in RAMP_IN or
-RAMP_OUT takes the c of its slot like any other.
+The ramp weight of a phase (section 8.2) acts on N8 and the sharing quotient
+(section 6.2), and its state selects the ramp step A (section 8.6), which is
+added to the product after Dp (section 9.3). Dp never carries either, so Dh
+holds no ramp step, and a phase in RAMP_IN or RAMP_OUT takes the c of its
+slot like any other.
 
 Phase p integrates (h = 1) in a cycle when every condition below holds, and
 otherwise h = 0.
@@ -1275,21 +1749,23 @@ through the phase current over many periods.
 9.9 Light-load pulses
 ---------------------
 
-In skip mode an on-count below MIN_ON is never raised to MIN_ON. Each phase
-keeps a short-pulse carry k, which collects such on-counts until together
-they make one pulse of exactly MIN_ON. The delivered volt-seconds then equal
-those commanded, no pulse from the carry is wider than MIN_ON, and the charge
-of a period never falls as the on-count rises. A pulse of the whole collected
-width would instead deliver a charge that grows with its square in
-discontinuous conduction. k is u8 in counts and resets to zero.
+An on-count below MIN_ON is never raised to MIN_ON, with diode emulation on or
+off. Each phase keeps a short-pulse carry k, which collects such on-counts
+until together they make one pulse of exactly MIN_ON. The delivered
+volt-seconds then equal those commanded down to a duty of zero, no pulse from
+the carry is wider than MIN_ON, and the charge of a period never falls as the
+on-count rises. A pulse of the whole collected width would instead deliver a
+charge that grows with its square in discontinuous conduction, and raising
+short on-counts to MIN_ON would put a floor under the delivered duty. k is u8
+in counts and resets to zero.
 
 Every period start is decided by the first row below that applies. Here on is
 the on-count of section 9.3 after the dither and before its limits. Every
 input is taken in the cycle before the period start, which is the cycle in
 which the master count is one below the offset of the slot (P - 1 for
-slot 0, which starts in the wrap cycle). MIN_ON and MIN_OFF may come from any cycle up to 16
-cycles before the period start, so MIN_TIME should not be written while the
-rail runs.
+slot 0, which starts in the wrap cycle). MIN_ON and MIN_OFF may come from any
+cycle up to 16 cycles before the period start, so MIN_TIME should not be
+written while the rail runs.
 
 =====  ============================================  ==================  ==================
 Row    Condition                                     Period              k after the start
@@ -1298,32 +1774,52 @@ Row    Condition                                     Period              k after
 2      Loop SS_OPEN and ``i_ss_skip`` high           Skipped             k
 3      Output rule (below)                           Skipped             0
 4      on >= MIN_ON                                  Pulse of on         k
-5      Skip mode off                                 Pulse of MIN_ON     0
-6      k + on >= MIN_ON                              Pulse of MIN_ON     k + on - MIN_ON
-7      Otherwise                                     Skipped             k + on
+5      k + on >= MIN_ON                              Pulse of MIN_ON     k + on - MIN_ON
+6      Otherwise                                     Skipped             k + on
 =====  ============================================  ==================  ==================
 
-Every pulse is then limited to P - MIN_OFF (section 9.3). The output rule
-wins over the carry. A period that it skips has no pulse even when k + on has
-reached MIN_ON or on is MIN_ON or more, and it clears k. A pulse of row 4
-leaves k as it is. k grows only in row 7, where it stays below MIN_ON, so it
-never exceeds 254.
+The rows are the same in every mode. A skipped period is TRI throughout in
+skip mode and LOW throughout otherwise (section 9.4), so a period that the
+carry skips in forced conduction keeps the low-side switch on and the phase
+current falls at its full rate. Every pulse is then limited to P - MIN_OFF
+(section 9.3). The output rule wins over the carry. A period that it skips
+has no pulse even when k + on has reached MIN_ON or on is MIN_ON or more, and
+it clears k. A pulse of row 4 leaves k as it is. k grows only in row 6, where
+it stays below MIN_ON, so it never exceeds 254.
 
 k is also set to zero in the cycle after every cycle in which one of the
 following holds, and this clear wins over a period start in that cycle.
 
-* Skip mode is off (diode emulation released).
+* Skip mode is off and was on in the cycle before (diode emulation
+  released).
 * The loop is OFF (rail off).
 * The phase is not in the switching set of the master period (section 9.1).
 
-Truncation, the fast-path override and a forced LOW do not change k.
+While skip mode stays off, k is kept and collects on-counts like under diode
+emulation. Truncation, the fast-path override and a forced LOW do not change
+k. The other DPWM rules meet the carry as follows.
+
+* Fast path. In a period that the carry skips, the override of section 9.6
+  may still drive the phase HIGH, and the override pulse uses up that period.
+  The carry neither adds to nor shortens an override pulse.
+* Truncation. A carried pulse lasts exactly MIN_ON, and truncation of section
+  9.5 ends a pulse only once it has lasted MIN_ON, so it never shortens a
+  carried pulse.
+* Dither. The dither accumulator of section 9.3 advances at every period
+  start whatever the row, and on already includes the dither carry, so the
+  dither fraction reaches k like any other count.
+* Slot bias correction. The integrators of section 9.8 take the latched Dp,
+  which a carried or collected period latches like any other, so the carry
+  does not move them.
+* Ramping phases. A phase in RAMP_IN or RAMP_OUT carries like any other, with
+  its ramp step A inside on (sections 8.6 and 9.3).
 
 The output rule skips the period of phase p when all of the following hold in
 the cycle before its period start.
 
 * Skip mode is on and the loop is SS_CLOSED or CLOSED.
-* ``i_ss_skip`` is high, so the output is at least SKIP_MARGIN above its
-  target (section 5.5).
+* ``i_ss_skip`` is high, so the output lies on average at least the margin M
+  above its target (section 5.5.1).
 * Phase p is not in RAMP_IN (``i_ramp_in[p]`` low).
 * Every phase of the switching set of the master period, p included, has its
   discontinuous-conduction flag set.
@@ -1350,7 +1846,7 @@ A period that the output rule skips is TRI throughout, and
 (section 8.6). The rule bounds an overshoot to about one pulse while the
 integrator moves from the preset of continuous conduction down to the duty of
 discontinuous conduction, and the integrator keeps integrating, so the mean
-output is still regulated.
+output is still regulated. Section 5.5.2 gives the figures.
 
 10 Hint Scheduler
 =================

@@ -133,6 +133,8 @@ package mrm_reg_pkg;
   typedef logic signed [15:0] s16_t;
   localparam int MARGIN_W = 12;
   typedef logic [MARGIN_W-1:0] margin_t;
+  localparam int SKIP_K_W = 8;
+  typedef logic [SKIP_K_W-1:0] skip_k_t;
 
   // FP_SETTLE fields and their legal ranges
   localparam int SETTLE_BAND_W    = 12;
@@ -145,6 +147,14 @@ package mrm_reg_pkg;
 
   typedef logic [SETTLE_BAND_W-1:0]  settle_band_t;
   typedef logic [SETTLE_COUNT_W-1:0] settle_count_t;
+
+  // RLL fields and the range of the droop-filter exponent
+  localparam int RLL_W    = 16;
+  localparam int LL_K_W   = 4;
+  localparam int LL_K_LSB = 16;
+  localparam int LL_K_MAX = 10;
+
+  typedef logic [LL_K_W-1:0] ll_k_t;
 
   typedef struct packed {
     // CTRL
@@ -163,6 +173,7 @@ package mrm_reg_pkg;
     logic [MINT_W-1:0]         min_on;
     logic [MINT_W-1:0]         min_off;
     margin_t                   skip_margin;
+    skip_k_t                   skip_k;
     duty_t                     duty_min;
     duty_t                     duty_max;
     // Compensator
@@ -170,6 +181,7 @@ package mrm_reg_pkg;
     u16_t                      ss_step;
     u16_t                      ss_timeout;
     u16_t                      rll;
+    ll_k_t                     ll_k;
     logic [2*NPH-1:0]          bank_map;
     coef_set_t                 coef_shadow;
     u16_t                      fp_entry;
@@ -220,7 +232,8 @@ package mrm_reg_pkg;
   localparam period_t             RST_PERIOD       = 10'd360;
   localparam logic [MINT_W-1:0]   RST_MIN_ON       = 8'd11;
   localparam logic [MINT_W-1:0]   RST_MIN_OFF      = 8'd18;
-  localparam margin_t             RST_SKIP_MARGIN  = 12'd64;
+  localparam margin_t             RST_SKIP_MARGIN  = 12'd16;
+  localparam skip_k_t             RST_SKIP_K       = 8'd114;
   localparam duty_t               RST_DUTY_MIN     = 16'h0000;
   localparam duty_t               RST_DUTY_MAX     = 16'h4000;
   localparam u16_t                RST_VREF         = 16'd9600;
@@ -233,6 +246,7 @@ package mrm_reg_pkg;
   localparam u16_t                RST_FP_HOLDOFF   = 16'd64;
   localparam settle_band_t        RST_SETTLE_BAND  = 12'd256;
   localparam settle_count_t       RST_SETTLE_COUNT = 8'd25;
+  localparam ll_k_t               RST_LL_K         = 4'd0;
   localparam logic [4:0]          RST_EST_K        = 5'd10;
   localparam timer_t              RST_DWELL        = 32'd36000;
   localparam timer_t              RST_WAKE_TIMEOUT = 32'd36000;

@@ -54,6 +54,11 @@ static int64_t clamp64(int64_t x, int64_t lo, int64_t hi)
   return x > hi ? hi : x < lo ? lo : x;
 }
 
+static int64_t min_i64(int64_t a, int64_t b)
+{
+  return a < b ? a : b;
+}
+
 static int64_t shl(int64_t x, int s)
 {
   return x * ((int64_t)1 << s);
@@ -96,6 +101,20 @@ int64_t ref_droop(int64_t itot, int64_t rll, int ll_en)
   int64_t d;
   if (!ll_en) return 0;
   d = ref_rnd((rll & 0xFFFF) * (itot > 0 ? itot : 0), 9);
+  return d > 131071 ? 131071 : d;
+}
+
+// One total-current update of the droop filter. rll_reg is the RLL register,
+// LL_K in [19:16] and the load line in [15:0].
+int64_t ref_droop_filter(int64_t *xf, int64_t itot, int64_t rll_reg, int ll_en)
+{
+  int     k = (int)((rll_reg >> 16) & 0xF);
+  int64_t x = ll_en ? itot : 0;
+  int64_t ifl, d;
+
+  *xf = *xf + ref_asr(shl(x, 11) - *xf, k);
+  ifl = ref_rnd(*xf, 11);
+  d   = ref_rnd((rll_reg & 0xFFFF) * (ifl > 0 ? ifl : 0), 9);
   return d > 131071 ? 131071 : d;
 }
 
@@ -154,16 +173,21 @@ int64_t ref_slot_offset(int64_t j, int64_t period, int64_t n)
   return (2 * j * period + n) / (2 * n);
 }
 
-// A period start decided by the first row that applies. The dither
-// accumulator advances in every row.
-ref_pulse_t ref_pulse(int64_t dp, int64_t period, int64_t acc_in, int64_t carry_in,
-                      int64_t min_on, int64_t min_off, int skip_mode, int oc_hold,
+// A period start decided by the first row that applies. The rows are the same
+// with diode emulation on or off, and the dither accumulator advances in
+// every row. step is the ramp step A of the phase, and first halves the
+// product at the first start of a joining phase.
+ref_pulse_t ref_pulse(int64_t dp, int64_t period, int first, int64_t step, int64_t acc_in,
+                      int64_t carry_in, int64_t min_on, int64_t min_off, int oc_hold,
                       int open_skip, int output_rule)
 {
   ref_pulse_t r;
-  int64_t     prod = clamp64(dp, 0, 65535) * period;
-  int64_t     sum  = (acc_in & 0xFFFF) + (prod & 0xFFFF);
-  int64_t     on   = (prod >> 16) + (sum >> 16);
+  int64_t     prod = ((clamp64(dp, 0, 65535) * period) >> (first ? 1 : 0)) + step;
+  int64_t     sum, on;
+
+  if (prod < 0) prod = 0;
+  sum = (acc_in & 0xFFFF) + (prod & 0xFFFF);
+  on  = (prod >> 16) + (sum >> 16);
 
   r.acc     = sum & 0xFFFF;
   r.carry   = carry_in;
@@ -180,11 +204,6 @@ ref_pulse_t ref_pulse(int64_t dp, int64_t period, int64_t acc_in, int64_t carry_
     r.row     = REF_ROW_FULL;
     r.on      = on;
     r.skipped = 0;
-  } else if (!skip_mode) {
-    r.row     = REF_ROW_RAISED;
-    r.on      = min_on;
-    r.carry   = 0;
-    r.skipped = 0;
   } else if (carry_in + on >= min_on) {
     r.row     = REF_ROW_CARRIED;
     r.on      = min_on;
@@ -198,15 +217,43 @@ ref_pulse_t ref_pulse(int64_t dp, int64_t period, int64_t acc_in, int64_t carry_
   return r;
 }
 
-// The on-count of a period start with an empty carry and nothing forced
+// The on-count of a period start with an empty carry, no ramp and nothing forced
 int64_t ref_oncount(int64_t dp, int64_t period, int64_t acc_in, int64_t min_on,
                     int64_t min_off, int skip_mode, int64_t *acc_out, int *skipped)
 {
-  ref_pulse_t r = ref_pulse(dp, period, acc_in, 0, min_on, min_off, skip_mode, 0, 0, 0);
+  ref_pulse_t r = ref_pulse(dp, period, 0, 0, acc_in, 0, min_on, min_off, 0, 0, 0);
 
+  (void)skip_mode;
   *acc_out = r.acc;
   *skipped = r.skipped;
   return r.on;
+}
+
+// =============================================================================
+// Ramp steps
+// =============================================================================
+
+static const int64_t ramp_rcp[9] = {0, 65536, 32768, 21845, 16384, 13107, 10923, 9362, 8192};
+
+#define RAMP_STEP_MAX (((int64_t)1 << 22) - 1)
+
+// Share per phase of a total-current update and the two steps, in on-counts
+// with 16 fraction bits
+ref_ramp_t ref_ramp_steps(int64_t itot, int n)
+{
+  ref_ramp_t r;
+
+  r.q     = (n <= 0 || n > 8) ? 0 : ((itot > 0 ? itot : 0) * ramp_rcp[n] + 32768) >> 16;
+  r.r_out = min_i64(384 * r.q, RAMP_STEP_MAX);
+  r.r_in  = min_i64((3511 * r.q + 4) >> 3, RAMP_STEP_MAX);
+  return r;
+}
+
+// Step of an ON phase, which takes the opposite of the ramping phases' steps
+int64_t ref_ramp_on(int n_out, int64_t r_out, int n_in, int64_t r_in, int m)
+{
+  if (m <= 0 || m > 8) return 0;
+  return ref_rnd(((int64_t)n_out * r_out - (int64_t)n_in * r_in) * ramp_rcp[m], 16);
 }
 
 // Output rule of a phase at its period start. dcm_mask holds the held flags of
@@ -243,6 +290,8 @@ void ref_comp_reset(ref_comp_t *c)
   c->cfg.settle_band  = REF_SETTLE_BAND;
   c->cfg.settle_count = REF_SETTLE_COUNT;
   c->cfg.skip_margin  = REF_SKIP_MARGIN;
+  c->cfg.skip_k       = REF_SKIP_K;
+  c->pulse_term_due   = -1;
   c->ff_stale       = 1;
   c->rv_due         = -1;
   c->stop_cycle     = -1;
@@ -280,6 +329,28 @@ static int shown_state(const ref_comp_t *c, int64_t cycle)
   return c->state;
 }
 
+// Window of the output-rule flag
+static void window_clear(ref_comp_t *c)
+{
+  memset(c->window, 0, sizeof(c->window));
+  c->window_sum = 0;
+}
+
+// Flag of a closed update from the window mean against the margin, with the
+// window shifted by e[n]
+static int output_flag(ref_comp_t *c, int64_t e)
+{
+  int64_t margin = c->cfg.skip_margin + c->pulse_term;
+  int     k;
+
+  c->window_sum = c->window_sum + e - c->window[REF_FLAG_WINDOW - 1];
+  for (k = REF_FLAG_WINDOW - 1; k > 0; k--) c->window[k] = c->window[k - 1];
+  c->window[0]  = e;
+  c->out_margin = margin;
+  c->out_flag   = c->window_sum + shl(margin, 4) <= 0 && e <= 0;
+  return c->out_flag;
+}
+
 static void loop_clear(ref_comp_t *c)
 {
   c->integ    = 0;
@@ -295,6 +366,7 @@ static void loop_clear(ref_comp_t *c)
   c->fp_count = 0;
   c->settle   = 0;
   c->raw_prev = 0;
+  window_clear(c);
 }
 
 // Re-initialization from update n, the integrator kept within its freeze rules
@@ -316,21 +388,45 @@ static void reinit(ref_comp_t *c, int64_t e, int64_t u, int trunc)
   c->out_reinit = 1;
 }
 
-// Commits and a bank change, with the re-initialization when asked for
-static void apply_requests(ref_comp_t *c, int reinit_allowed, int64_t e, int64_t u, int trunc)
+// Shift of the DC part of P into the bank active after the boundary. The
+// histories are kept, and nothing moves when the shift is zero, leaves its
+// format or goes against a freeze rule of the integrator.
+static void bank_shift(ref_comp_t *c, int64_t e, int64_t g_old, int trunc)
 {
-  int wants_reinit = 0;
+  int64_t gd = c->bank[c->active].g - g_old;
+  int64_t d  = ref_term(gd, e, 4);
+  int64_t p0 = c->p1 + d;
+  int64_t p1 = c->p2 + d;
+  int64_t is = c->integ - shl(d, 4);
+
+  if (d == 0) return;
+  if (p0 != ref_sat(p0, 32) || p1 != ref_sat(p1, 32) || is != ref_sat(is, 36)) return;
+  if (c->fp_state == REF_FP_ACTIVE) return;
+  if (d < 0 && (c->high || trunc)) return;
+  if (d > 0 && c->low) return;
+  c->p1    = p0;
+  c->p2    = p1;
+  c->integ = is;
+  c->out_shift = 1;
+}
+
+// Commits and a bank change. In a closed update they shift the DC part of P
+// (shift_allowed), and the last closed-ramp update re-initializes on its own.
+static void apply_requests(ref_comp_t *c, int shift_allowed, int64_t e, int trunc)
+{
+  int     moved = 0;
+  int64_t g_old = c->bank[c->active].g;
 
   if (c->commit_pending) c->bank[c->commit_bank] = c->commit_coef;
   if (c->bank_pending) {
-    c->active    = c->bank_next;
-    wants_reinit = 1;
+    c->active = c->bank_next;
+    moved     = 1;
   }
-  if (c->commit_pending && c->commit_bank == c->active) wants_reinit = 1;
+  if (c->commit_pending && c->commit_bank == c->active) moved = 1;
   c->commit_pending = 0;
   c->bank_pending   = 0;
 
-  if (wants_reinit && reinit_allowed) reinit(c, e, u, trunc);
+  if (moved && shift_allowed) bank_shift(c, e, g_old, trunc);
 }
 
 // The slope trigger is armed by the settle count of the previous updates, and
@@ -429,6 +525,7 @@ static void open_update(ref_comp_t *c, int64_t err_raw, int64_t um)
   int64_t duty;
   int     inside = err_raw > -512 && err_raw < 511;
 
+  window_clear(c);
   c->ramp = min64(c->ramp + ss_step(c), RAMP_ONE);
   duty    = (c->ff * c->ramp + ((int64_t)1 << 23)) >> 24;
   c->out_duty = min64(duty, c->cfg.duty_max);
@@ -462,12 +559,12 @@ static void closed_ramp_update(ref_comp_t *c, int64_t ed, int64_t um, int trunc)
   e      = ref_sat(ed - c->tgt, 18);
   c->out_e = e;
   law(c, e, trunc);
-  c->ss_skip = e <= -c->cfg.skip_margin;
+  c->ss_skip = output_flag(c, e);
 
-  // The ramp ends with the output at most one raw code above its target
+  // The ramp ends on the flag of the output rule, so no band lies between them
   u = c->out_u;
-  if (c->tgt != 0 || trunc || e < -64 || e > ramp_band(c)) {
-    if (c->bank_pending || c->commit_pending) apply_requests(c, 1, e, u, trunc);
+  if (c->tgt != 0 || trunc || c->ss_skip || e > ramp_band(c)) {
+    if (c->bank_pending || c->commit_pending) apply_requests(c, 1, e, trunc);
     return;
   }
 
@@ -482,7 +579,7 @@ static void closed_ramp_update(ref_comp_t *c, int64_t ed, int64_t um, int trunc)
 
   // Pending requests take their bank first, so that one re-initialization
   // uses the g of the bank that is active after the boundary.
-  if (c->bank_pending || c->commit_pending) apply_requests(c, 0, e, u, trunc);
+  if (c->bank_pending || c->commit_pending) apply_requests(c, 0, e, trunc);
   reinit(c, e, u, trunc);
 }
 
@@ -490,8 +587,8 @@ static void closed_update(ref_comp_t *c, int64_t e, int64_t err_raw, int trunc)
 {
   fast_path(c, e, err_raw);
   law(c, e, trunc);
-  c->ss_skip = c->cfg.skip_en && e <= -c->cfg.skip_margin;
-  if (c->bank_pending || c->commit_pending) apply_requests(c, 1, e, c->out_u, trunc);
+  c->ss_skip = output_flag(c, e) && c->cfg.skip_en;
+  if (c->bank_pending || c->commit_pending) apply_requests(c, 1, e, trunc);
 }
 
 int ref_comp_sample(ref_comp_t *c, int64_t cycle, int64_t err_raw, int64_t err_filt,
@@ -508,6 +605,10 @@ int ref_comp_sample(ref_comp_t *c, int64_t cycle, int64_t err_raw, int64_t err_f
     c->rv     = c->rv_next;
     c->rv_due = -1;
   }
+  if (c->pulse_term_due >= 0 && c->pulse_term_due <= cycle) {
+    c->pulse_term     = c->pulse_term_next;
+    c->pulse_term_due = -1;
+  }
 
   if (c->have_accept && cycle - c->last_accept < 24) {
     if (c->drops < 65535) c->drops++;
@@ -523,7 +624,7 @@ int ref_comp_sample(ref_comp_t *c, int64_t cycle, int64_t err_raw, int64_t err_f
   // soft-start timeout, the sample of the last closed-ramp update counted
   c->out_timeout = 0;
   if (c->state != REF_LOOP_OFF && c->state != REF_LOOP_CLOSED) {
-    c->ss_count++;
+    c->ss_count = min64(c->ss_count + 1, REF_SS_COUNT_MAX);
     if (c->cfg.ss_timeout != 0 && c->ss_count == shl(c->cfg.ss_timeout, 8)) c->out_timeout = 1;
   }
 
@@ -542,12 +643,16 @@ int ref_comp_sample(ref_comp_t *c, int64_t cycle, int64_t err_raw, int64_t err_f
   c->out_u_after  = 0;
   c->out_duty     = 0;
   c->out_reinit   = 0;
+  c->out_shift    = 0;
   c->out_handover = 0;
   c->out_release  = 0;
   c->out_aborted  = 0;
   c->out_slope    = 0;
   c->out_armed    = 0;
+  c->out_flag     = 0;
+  c->out_margin   = 0;
   c->ss_skip      = 0;
+  if (c->state == REF_LOOP_WAIT) window_clear(c);
 
   if (c->state == REF_LOOP_WAIT && phases_ready && c->ff_seen && !c->ff_stale && c->rv_ok) {
     c->state = REF_LOOP_SS_OPEN;
@@ -596,8 +701,10 @@ void ref_comp_rail(ref_comp_t *c, int64_t cycle, int rail_run)
     c->ss_count  = 0;
     c->ss_skip   = 0;
     c->out_fast  = 0;
+    c->pulse_term     = 0;
+    c->pulse_term_due = -1;
     loop_clear(c);
-    apply_requests(c, 0, 0, 0, 0);
+    apply_requests(c, 0, 0, 0);
   } else if (rail_run && c->state == REF_LOOP_OFF) {
     c->state = REF_LOOP_WAIT;
   }
@@ -638,7 +745,7 @@ void ref_comp_itot(ref_comp_t *c, int64_t cycle, int64_t itot, int64_t rll, int 
   }
   slot = (c->droop_head + c->droop_count) % REF_DROOP_QUEUE;
   c->droop_due[slot]  = cycle + 4;
-  c->droop_next[slot] = ref_droop(itot, rll, ll_en);
+  c->droop_next[slot] = ref_droop_filter(&c->droop_xf, itot, rll, ll_en);
   c->droop_count++;
 }
 
@@ -647,7 +754,16 @@ void ref_comp_bank(ref_comp_t *c, int64_t cycle, int bank)
 {
   c->bank_pending = 1;
   c->bank_next    = bank & 3;
-  if (!is_closed(shown_state(c, cycle))) apply_requests(c, 0, 0, 0, 0);
+  if (!is_closed(shown_state(c, cycle))) apply_requests(c, 0, 0, 0);
+}
+
+// Pulse term of the flag margin from a sharing-quotient strobe, held from the
+// third cycle after it and zero in OFF
+void ref_comp_share(ref_comp_t *c, int64_t cycle, int64_t share, int64_t period, int64_t skip_k)
+{
+  if (c->state == REF_LOOP_OFF) return;
+  c->pulse_term_next = (min64(share, 65535) * (period & 0x3FF) * (skip_k & 0xFF)) >> 16;
+  c->pulse_term_due  = cycle + 3;
 }
 
 void ref_comp_commit(ref_comp_t *c, int64_t cycle, int bank, const ref_coef_t *coef)
@@ -656,7 +772,7 @@ void ref_comp_commit(ref_comp_t *c, int64_t cycle, int bank, const ref_coef_t *c
   c->commit_pending = 1;
   c->commit_bank    = bank & 3;
   c->commit_coef    = *coef;
-  if (!is_closed(shown_state(c, cycle))) apply_requests(c, 0, 0, 0, 0);
+  if (!is_closed(shown_state(c, cycle))) apply_requests(c, 0, 0, 0);
 }
 
 int64_t ref_comp_get(const ref_comp_t *c, const char *name, int *found)
@@ -684,6 +800,8 @@ int64_t ref_comp_get(const ref_comp_t *c, const char *name, int *found)
     {"drops", c->drops},
     {"updates", c->updates},
     {"reinit", c->out_reinit},
+    {"shift", c->out_shift},
+    {"droop_xf", c->droop_xf},
     {"handover", c->out_handover},
     {"release", c->out_release},
     {"aborted", c->out_aborted},
@@ -700,6 +818,10 @@ int64_t ref_comp_get(const ref_comp_t *c, const char *name, int *found)
     {"fp_state", c->fp_state},
     {"settle", c->settle},
     {"skip_margin", c->cfg.skip_margin},
+    {"flag", c->out_flag},
+    {"margin", c->out_margin},
+    {"pulse_term", c->pulse_term},
+    {"window_sum", c->window_sum},
     {"slope", c->out_slope},
     {"armed", c->out_armed},
     {"rv", c->rv_due >= 0 ? c->rv_next : c->rv},
