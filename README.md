@@ -72,8 +72,9 @@ Both are SystemVerilog at one clock of 360 MHz in ASAP7.
 - A per-phase carry of short on-counts, with diode emulation on or off, that
   fires pulses of exactly the minimum on time, so the delivered duty reaches
   zero, and under emulation an output rule that skips pulses while every
-  phase is in discontinuous conduction and the output is above its target by
-  SKIP_MARGIN.
+  phase is in discontinuous conduction and the error averaged over 16 samples
+  puts the output above its target by a margin that follows the pulse of the
+  load. The closed ramp of soft start ends on the same flag.
 - Phase current ramps over 8 periods on add and shed, with the balance loop
   on or off, from an on-count step sized from the total current.
 - Load-step fast path with a level trigger and a slope trigger on the raw
@@ -345,8 +346,8 @@ also list weaknesses that no failing test line shows.
 | Item | Reason |
 |---|---|
 | Start-up with one and two phases | 23 of the 96 one- and two-phase starts miss a limit, after three revisions of the soft start and the light-load pulse rules (release 1.0: 36). With skipping off at 400 kHz the output is up to 13.3 mV from its target after diode emulation is released. One phase at 400 kHz and 30 A settles slowly, with mean errors down to -6.8 mV in the 200 us window, and five one-phase starts from 0 V do not settle in it. At 1 MHz from 0 V one phase still reaches 62.3 to 63.2 A in the open ramp, past the 60 A limit of the test, so the short-pulse carry did not remove this peak, and at 30 A with skipping on the overcurrent cause stops the rail. Two phases from 0 V, skipping off, 5 A, 10.8 V (start 4) settle to a mean error of 0.56 mV (`top_startup_1ph_*`, `top_startup_2ph_*`). |
-| Output-rule bias in skip mode | The output rule of diode emulation biases the regulated output in skip mode. At 8 phases, 400 kHz and 5 A per phase the ripple and the error ADC's noise read one code high on about a quarter of the samples, the rule skips those pulses, and the integrator makes them up with wider ones, so the mean sits 0.53 to 0.75 mV low over the 200 us window (`top_startup_8ph_0v0`, `top_startup_8ph_0v9`, which passed at release 1.0). At 0.5 A on two phases and 0.3 A on one, below the 5 A range of the static accuracy target, the rule holds the output near SKIP_MARGIN above target while the integrator winds down, and the output settles to +0.58 mV and +0.66 mV (`top_light_skip_1`, which passed at release 1.0, and `top_light_skip_2`). A SKIP_MARGIN of two codes removes the 8-phase bias but makes the light-load bias larger, and leaves the band below. A rule confined to the closed ramp was reviewed and not adopted (Design Review, LR5 and LR6). |
-| SKIP_MARGIN above one code | With SKIP_MARGIN above 64 the output can sit between one code and the margin above its target, where the output rule does not skip and the closed ramp, which ends only within one code, does not end. At no load soft start then holds until SS_TIMEOUT. This was seen with 128 in `top_random_4` and `top_edge_f_400khz`, which pass at the reset value of 64 (Block Specification, section 5.5). |
+| Release of diode emulation from idle phases | An output pre-biased above its setpoint comes down with every pulse skipped, and the closed ramp now waits on the output-rule flag, so it ends with no inductor current and the integrator at the bottom. The second preset then raises the duty to Vout / Vin, where forced conduction from a zero valley carries half the ripple of each phase (8.8 A at 400 kHz) whatever the load, and the loop's recovery takes the phase current past the valley of its load. One phase at 1 A from 0.8 V with skipping off falls to -8.88 A at 400 kHz (1.04 A past the valley of -7.84 A) and -3.82 A at 1 MHz (1.28 A past -2.54 A), against the 1 A of the test (`top_rl3_prebias_400khz`, `top_rl3_prebias_1mhz`). Release 1.1 gave -8.61 A at 400 kHz. The preset is needed there, because without it forced conduction at the wound-down duty sinks the output to undervoltage, and the update cannot tell this case from a phase lagging in continuous conduction or one carrying a light load in discontinuous conduction (Block Specification, section 5.5). A release shaped over the first period of each phase is not built. |
+| Light-load hold of the output rule | After a step down to a light load in skip mode the output rule holds the output about its margin plus half a pulse above its target until the integrator has wound down, which takes milliseconds at 0.3 A on one phase. `top_light_skip_1` (0.5 A on two phases) and `top_light_skip_2` (0.3 A on one phase) measure +0.39 mV and +0.41 mV over their window, inside 0.5 mV but close to it. A faster wind-down of the integrator while the rule skips is not built (Block Specification, section 5.5.2). |
 | Fast path after a load release | The slope trigger no longer cycles after a release (`top_edge_e_1mhz` and `top_edge_c_400khz` pass), but the level trigger, which stays armed, still enters. At 1 MHz with the load line off the integrator winds down while the duty sits under the MIN_ON floor, the output comes back 20.1 to 20.6 mV low about 12 us after a 240 to 120 A release, the level trigger enters on that real undershoot, and its FP_MAX_ON pulse trips OV at 0.853 to 0.856 V (`top_edge_c_1mhz`, `top_fp_release_1mhz_ll0_*`, `top_fp_step_1mhz_ll0`). At 400 kHz the 240 to 40 A release rings and the level trigger enters 46 times, and the following step enters 8 to 11 samples late. With the load line on, the setpoint rises with the sensed current faster than the output after a release, the level trigger enters 37 to 47 times, and the step enters 20 to 32 samples late (`top_fp_release_*_ll1_*`). The fixes not yet built are a freeze of the integrator below the MIN_ON floor, a level trigger held off until the slope trigger re-arms after a release, and a slew-limited droop term. The release tests set OV_TH above the plant's own release overshoot (up to 147 mV at 1 MHz for 240 to 40 A, from the phases' MIN_ON floor), which the Test Plan derives. |
 | Phase current at a shed with the balance loop off | A phase in RAMP_OUT lowers only its weight in the sharing quotient. With the balance loop off its current does not ramp, and it collapses when the phase goes TRI (12.5 A per phase at 100 A on 8 phases in `top_bank_switch_2`), which the loop then has to absorb. The 8-period current ramp of the requirements holds only with the balance loop on. |
 | Balance edge lines outside the revised range | Section 8.7 of the Block Specification now ends BAL_KP at 832, from the derived gain margin. `top_edge_b_*`, `top_edge_c_*` and `top_edge_e_*` still run BAL_KP 1024 as probes beyond that range. Their trim-variation check (BAL_LIM / sqrt(2) rms over 40 updates at 400 kHz) is weak and cannot tell noise from oscillation at BAL_LIM 32. |
