@@ -422,7 +422,7 @@ hold:
 * its tgt is zero;
 * T[n] is clear;
 * the output-rule flag F[n] of section 5.5.1 is clear;
-* e[n] <= 512 (4 mV), the end band.
+* e[n] <= B.
 
 The end of the closed ramp and the output rule take the same flag, so no band
 lies between them. Once the target has reached the setpoint, an output whose
@@ -432,17 +432,9 @@ skips while every switching phase is in discontinuous conduction, and the load
 discharges the output. SS_TIMEOUT bounds this wait. An output that does not
 come down in time, because another source holds it up or no load draws from
 it, stops the rail with SS_TIMEOUT instead of being handed to forced
-conduction.
-
-On the low side the ramp ends only with the output within 4 mV of its target.
-The output lags a moving target by up to B, which is 11.75 mV at the reset
-SS_STEP, and a ramp that ended there handed forced conduction an output 11.1
-to 13.3 mV below its target at 8 phases (the matrix of the start-up tests at
-SS_STEP 64), against 4.5 to 4.9 mV with the end band. With the target at the
-setpoint the integrator removes the lag, also that of a bank with a slow
-integrator, so the ramp still ends, later by the time the loop takes to
-settle. T[n] holds the end while pulses are truncated, and SS_TIMEOUT bounds
-both waits.
+conduction. B is at least 8 mV, well inside the UV and OV thresholds, and wide
+enough that a bank with a slow integrator, which leaves a few millivolts of
+tracking error in diode emulation, still finishes the ramp.
 
 The hold keeps the target within reach of an output whose current is limited,
 and lets a pre-biased output above the setpoint come down at the rate of its
