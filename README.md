@@ -223,8 +223,8 @@ on a clean clone of this release.
 | Hinted step 40 to 200 A at 1 A/ns, two phases, hint 60 us ahead | at most 30 mV | 20.3 mV and 16.4 mV (two seeds) | `make test` (`top_hint_step*`) |
 | The same step without a hint | reported only | 47.2 mV | `make test` (`top_nohint_step`) |
 | Overload recovery, 15, 25 and 100 us in current limit at 1 MHz and 400 kHz, then 120 A, and the unhinted step on two phases held by their limits | at most 20 mV, no OV | 3.9 to 9.2 mV, no OV | `make test` (`top_ovl_recovery_*`, `top_overload_step`) |
-| Start-up from 0 V, 0.7 V and 0.9 V, 8 phases, 400 kHz and 1 MHz, skip on and off, 5 and 30 A per phase, 10.8 and 13.2 V | no more than 10 mV over the setpoint or pre-bias, no sink over 1 A above target in diode emulation, output within 10 mV of target after emulation is released, no overcurrent or cause in soft start, static accuracy | 45 of 48 starts pass, worst overshoot 1.67 mV (see known issues) | `make test` (`top_startup_8ph_*`) |
-| The same start-up matrix with 1 and 2 phases | as above | 73 of 96 starts pass (see known issues) | `make test` (`top_startup_1ph_*`, `top_startup_2ph_*`) |
+| Start-up from 0 V, 0.7 V and 0.9 V, 8 phases, 400 kHz and 1 MHz, skip on and off, 5 and 30 A per phase, 10.8 and 13.2 V | no more than 10 mV over the setpoint or pre-bias, no sink over 1 A above target in diode emulation, output within 10 mV of target after emulation is released, no overcurrent or cause in soft start, static accuracy | 24 of 48 starts pass, worst overshoot 7.41 mV; every start with skipping off misses the 10 mV after the release (see known issues) | `make test` (`top_startup_8ph_*`) |
+| The same start-up matrix with 1 and 2 phases | as above | 42 of 96 starts pass (see known issues) | `make test` (`top_startup_1ph_*`, `top_startup_2ph_*`) |
 | 8 phases, 1 MHz, 13.2 V, 5 A, skip mode, pre-biased at 0.7 V | at most 10 mV overshoot | 0.59 mV | `make test` (`top_lr4_8ph_1mhz_prebias`) |
 | Skip mode, phase added at 130 A on 4 phases at 400 kHz | sharing within 3% | 2.54% | `make test` (`top_skip_add_130a`) |
 | Two phases at 5 A each in skip mode | both fire | 239 pulses each, 0.12% apart | `make test` (`top_skip_two_400khz`) |
@@ -345,12 +345,13 @@ also list weaknesses that no failing test line shows.
 
 | Item | Reason |
 |---|---|
-| Start-up with one and two phases | 23 of the 96 one- and two-phase starts miss a limit, after three revisions of the soft start and the light-load pulse rules (release 1.0: 36). With skipping off at 400 kHz the output is up to 13.3 mV from its target after diode emulation is released. One phase at 400 kHz and 30 A settles slowly, with mean errors down to -6.8 mV in the 200 us window, and five one-phase starts from 0 V do not settle in it. At 1 MHz from 0 V one phase still reaches 62.3 to 63.2 A in the open ramp, past the 60 A limit of the test, so the short-pulse carry did not remove this peak, and at 30 A with skipping on the overcurrent cause stops the rail. Two phases from 0 V, skipping off, 5 A, 10.8 V (start 4) settle to a mean error of 0.56 mV (`top_startup_1ph_*`, `top_startup_2ph_*`). |
-| Release of diode emulation from idle phases | An output pre-biased above its setpoint comes down with every pulse skipped, and the closed ramp now waits on the output-rule flag, so it ends with no inductor current and the integrator at the bottom. The second preset then raises the duty to Vout / Vin, where forced conduction from a zero valley carries half the ripple of each phase (8.8 A at 400 kHz) whatever the load, and the loop's recovery takes the phase current past the valley of its load. One phase at 1 A from 0.8 V with skipping off falls to -8.88 A at 400 kHz (1.04 A past the valley of -7.84 A) and -3.82 A at 1 MHz (1.28 A past -2.54 A), against the 1 A of the test (`top_rl3_prebias_400khz`, `top_rl3_prebias_1mhz`). Release 1.1 gave -8.61 A at 400 kHz. The preset is needed there, because without it forced conduction at the wound-down duty sinks the output to undervoltage, and the update cannot tell this case from a phase lagging in continuous conduction or one carrying a light load in discontinuous conduction (Block Specification, section 5.5). A release shaped over the first period of each phase is not built. |
+| Start-up at the SS_STEP of the rule | The start-up matrix now programs SS_STEP by the rule of the Block Specification, section 5.5, which allows the reset value 64 for every start but one phase at 30 A (46 at 400 kHz, 57 at 1 MHz), where release 1.1 ran every start at 32. 78 of the 144 starts miss a limit (release 1.1: 26). With skipping off the output is 11.1 to 13.8 mV from its target after diode emulation is released, at 8 phases as well (up to 26.9 mV from 0.9 V), where one such start run at SS_STEP 32 on the same design gives 7.87 mV. One phase from 0 V reaches 63.7 A at 1 MHz, past the 60 A limit of the test, and ten one-phase starts from 0 V do not settle by 1 ms. One-phase mean errors reach 1.87 mV in the 200 us window (`top_startup_*`). The skip-mode bias of release 1.1 is gone: eight-phase mean errors lie within 0.043 mV, and `top_light_skip_1` and `top_light_skip_2` pass. |
 | Light-load hold of the output rule | After a step down to a light load in skip mode the output rule holds the output about its margin plus half a pulse above its target until the integrator has wound down, which takes milliseconds at 0.3 A on one phase. `top_light_skip_1` (0.5 A on two phases) and `top_light_skip_2` (0.3 A on one phase) measure +0.39 mV and +0.41 mV over their window, inside 0.5 mV but close to it. A faster wind-down of the integrator while the rule skips is not built (Block Specification, section 5.5.2). |
 | Fast path after a load release | The slope trigger no longer cycles after a release (`top_edge_e_1mhz` and `top_edge_c_400khz` pass), but the level trigger, which stays armed, still enters. At 1 MHz with the load line off the integrator winds down while the duty sits under the MIN_ON floor, the output comes back 20.1 to 20.6 mV low about 12 us after a 240 to 120 A release, the level trigger enters on that real undershoot, and its FP_MAX_ON pulse trips OV at 0.853 to 0.856 V (`top_edge_c_1mhz`, `top_fp_release_1mhz_ll0_*`, `top_fp_step_1mhz_ll0`). At 400 kHz the 240 to 40 A release rings and the level trigger enters 46 times, and the following step enters 8 to 11 samples late. With the load line on, the setpoint rises with the sensed current faster than the output after a release, the level trigger enters 37 to 47 times, and the step enters 20 to 32 samples late (`top_fp_release_*_ll1_*`). The fixes not yet built are a freeze of the integrator below the MIN_ON floor, a level trigger held off until the slope trigger re-arms after a release, and a slew-limited droop term. The release tests set OV_TH above the plant's own release overshoot (up to 147 mV at 1 MHz for 240 to 40 A, from the phases' MIN_ON floor), which the Test Plan derives. |
 | Phase current at a shed with the balance loop off | A phase in RAMP_OUT lowers only its weight in the sharing quotient. With the balance loop off its current does not ramp, and it collapses when the phase goes TRI (12.5 A per phase at 100 A on 8 phases in `top_bank_switch_2`), which the loop then has to absorb. The 8-period current ramp of the requirements holds only with the balance loop on. |
 | Balance edge lines outside the revised range | Section 8.7 of the Block Specification now ends BAL_KP at 832, from the derived gain margin. `top_edge_b_*`, `top_edge_c_*` and `top_edge_e_*` still run BAL_KP 1024 as probes beyond that range. Their trim-variation check (BAL_LIM / sqrt(2) rms over 40 updates at 400 kHz) is weak and cannot tell noise from oscillation at BAL_LIM 32. |
+| Sink after the release of a pre-biased start | One phase started from 0.8 V at 1 A with skipping off (Design Review, RL3) now ends soft start on the output-rule flag at 193 us, with no sink in diode emulation, no fast-path entry and no OV. After emulation is released the mean phase current first rises to about half the ripple, and the loop's recovery takes the phase current to -8.88 A at 400 kHz and -3.82 A at 1 MHz, 1.04 A and 1.28 A past the normal valley of a 1 A load, against the 1 A the test allows (`top_rl3_prebias_400khz`, `top_rl3_prebias_1mhz`). The phases enter forced conduction with no current and the integrator at the bottom, and the second preset gives them Vout / Vin, which from a zero valley carries half the ripple of each phase whatever the load. The preset is still needed there, because forced conduction at the wound-down duty would sink the output to undervoltage, and the update cannot tell this case from a phase lagging in continuous conduction or one carrying a light load (Block Specification, section 5.5). A release shaped over the first period of each phase is not built. |
+| Ramp out at 13.2 V with the balance loop off | The ramp step assumes 12 V, so at 13.2 V a shed phase ramps about 10% fast. At 400 kHz its mean current in the seventh period of the ramp is -0.93 A against 2.78 A of the linear ramp, 25.05% of I0 against the 25% of the Block Specification, section 8.6 (`top_ramp_nobal_13v2`). At 12 V both frequencies pass with 10.5% or less. |
 | Gate-level tests check the ports only | Under GATE_LEVEL the checker, the cover points and the latency and compensator comparisons are left out, so the netlist runs check Vout, settling, the status and telemetry reads and the fault causes. |
 | Mutant M10 waived | Its equivalence proof ran past its time limit on a loaded machine since the short-pulse carry joined the DPWM channel, so it is waived with that reason (`dv/mutants/waivers.txt`). |
 | Soft-start timeout at the top level | No top-level test reaches SS_TIMEOUT. The compensator and protection benches and the formal proof of the causes cover it. |
