@@ -69,6 +69,8 @@ module tb_comp;
       .i_err_filt        (err_filt),
       .i_itot_valid      (itot_valid),
       .i_itot            (itot),
+      .i_share_valid     (1'b0),
+      .i_share           ('0),
       .i_ff_valid        (ff_valid),
       .i_ff              (ff),
       .i_ff_stale        (ff_stale),
@@ -828,6 +830,7 @@ module tb_comp;
       rail_run = 1'b0;
       if (n == 20) begin
         cfg.ll_en      = 1'b0;
+        cfg.ll_k       = '0;
         itot_valid     = 1'b1;
         itot           = '0;
         cfg.ss_timeout = 16'd1;
@@ -889,6 +892,7 @@ module tb_comp;
       rail_run = 1'b0;
       if (n == 30) begin
         cfg.ll_en  = 1'b0;
+        cfg.ll_k   = '0;
         itot_valid = 1'b1;
         itot       = '0;
       end
@@ -981,6 +985,7 @@ module tb_comp;
       rail_run = 1'b0;
       if (n == 10) begin
         cfg.ll_en  = 1'b0;
+        cfg.ll_k   = '0;
         itot_valid = 1'b1;
         itot       = '0;
       end
