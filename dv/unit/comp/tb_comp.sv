@@ -69,6 +69,8 @@ module tb_comp;
       .i_err_filt        (err_filt),
       .i_itot_valid      (itot_valid),
       .i_itot            (itot),
+      .i_share_valid     (1'b0),
+      .i_share           ('0),
       .i_ff_valid        (ff_valid),
       .i_ff              (ff),
       .i_ff_stale        (ff_stale),
@@ -177,6 +179,24 @@ module tb_comp;
   bit      [  2:0] request_mask;
   longint          twin_over;
   longint          twin_count;
+
+  // Bank shifts of the unit: applied, held by a freeze rule, or out of range
+  longint          shift_applied;
+  longint          shift_held;
+  longint          shift_unfit;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shift_applied <= 0;
+      shift_held    <= 0;
+      shift_unfit   <= 0;
+    end else if (u_dut.u_law.i_closed_ok && u_dut.u_law.shift_r &&
+                 u_dut.step_r == comp_step_t'(COMP_STEP_REINIT)) begin
+      if (u_dut.u_law.shift_apply) shift_applied <= shift_applied + 1;
+      else if (!u_dut.u_law.shift_fits_r) shift_unfit <= shift_unfit + 1;
+      else if (u_dut.u_law.shift_held) shift_held <= shift_held + 1;
+    end
+  end
 
   // accept strobes of the unit, counted against the model at the end
   always @(posedge clk) begin
@@ -810,6 +830,7 @@ module tb_comp;
       rail_run = 1'b0;
       if (n == 20) begin
         cfg.ll_en      = 1'b0;
+        cfg.ll_k       = '0;
         itot_valid     = 1'b1;
         itot           = '0;
         cfg.ss_timeout = 16'd1;
@@ -871,6 +892,7 @@ module tb_comp;
       rail_run = 1'b0;
       if (n == 30) begin
         cfg.ll_en  = 1'b0;
+        cfg.ll_k   = '0;
         itot_valid = 1'b1;
         itot       = '0;
       end
@@ -963,6 +985,7 @@ module tb_comp;
       rail_run = 1'b0;
       if (n == 10) begin
         cfg.ll_en  = 1'b0;
+        cfg.ll_k   = '0;
         itot_valid = 1'b1;
         itot       = '0;
       end
@@ -1671,6 +1694,8 @@ module tb_comp;
              mrm_ref_comp_get("updates"), seen_state[LOOP_OFF], seen_state[LOOP_WAIT],
              seen_state[LOOP_SS], seen_state[LOOP_SS_CLOSED], seen_state[LOOP_CLOSED],
              mrm_ref_comp_get("drops"));
+    $display("bank shifts applied %0d, held by a freeze rule %0d, out of range %0d", shift_applied,
+             shift_held, shift_unfit);
     $display("re-initializations %0d, fast entries %0d, u saturated %0d", seen_reinit, seen_fast,
              seen_sat);
     $display(

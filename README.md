@@ -347,8 +347,7 @@ also list weaknesses that no failing test line shows.
 |---|---|
 | Start-up at the SS_STEP of the rule | The start-up matrix now programs SS_STEP by the rule of the Block Specification, section 5.5, which allows the reset value 64 for every start but one phase at 30 A (46 at 400 kHz, 57 at 1 MHz), where release 1.1 ran every start at 32. 78 of the 144 starts miss a limit (release 1.1: 26). With skipping off the output is 11.1 to 13.8 mV from its target after diode emulation is released, at 8 phases as well (up to 26.9 mV from 0.9 V), where one such start run at SS_STEP 32 on the same design gives 7.87 mV. One phase from 0 V reaches 63.7 A at 1 MHz, past the 60 A limit of the test, and ten one-phase starts from 0 V do not settle by 1 ms. One-phase mean errors reach 1.87 mV in the 200 us window (`top_startup_*`). The skip-mode bias of release 1.1 is gone: eight-phase mean errors lie within 0.043 mV, and `top_light_skip_1` and `top_light_skip_2` pass. |
 | Light-load hold of the output rule | After a step down to a light load in skip mode the output rule holds the output about its margin plus half a pulse above its target until the integrator has wound down, which takes milliseconds at 0.3 A on one phase. `top_light_skip_1` (0.5 A on two phases) and `top_light_skip_2` (0.3 A on one phase) measure +0.39 mV and +0.41 mV over their window, inside 0.5 mV but close to it. A faster wind-down of the integrator while the rule skips is not built (Block Specification, section 5.5.2). |
-| Fast path after a load release | The slope trigger no longer cycles after a release (`top_edge_e_1mhz` and `top_edge_c_400khz` pass), but the level trigger, which stays armed, still enters. At 1 MHz with the load line off the integrator winds down while the duty sits under the MIN_ON floor, the output comes back 20.1 to 20.6 mV low about 12 us after a 240 to 120 A release, the level trigger enters on that real undershoot, and its FP_MAX_ON pulse trips OV at 0.853 to 0.856 V (`top_edge_c_1mhz`, `top_fp_release_1mhz_ll0_*`, `top_fp_step_1mhz_ll0`). At 400 kHz the 240 to 40 A release rings and the level trigger enters 46 times, and the following step enters 8 to 11 samples late. With the load line on, the setpoint rises with the sensed current faster than the output after a release, the level trigger enters 37 to 47 times, and the step enters 20 to 32 samples late (`top_fp_release_*_ll1_*`). The fixes not yet built are a freeze of the integrator below the MIN_ON floor, a level trigger held off until the slope trigger re-arms after a release, and a slew-limited droop term. The release tests set OV_TH above the plant's own release overshoot (up to 147 mV at 1 MHz for 240 to 40 A, from the phases' MIN_ON floor), which the Test Plan derives. |
-| Phase current at a shed with the balance loop off | A phase in RAMP_OUT lowers only its weight in the sharing quotient. With the balance loop off its current does not ramp, and it collapses when the phase goes TRI (12.5 A per phase at 100 A on 8 phases in `top_bank_switch_2`), which the loop then has to absorb. The 8-period current ramp of the requirements holds only with the balance loop on. |
+| Fast path after a load release | Short on-counts are now carried in forced conduction, so the duty reaches zero and no 240 to 120 A release enters the fast path, and every 400 kHz release line with the load line off or at the recommended LL_K passes (`top_edge_c_1mhz`, `top_fp_step_1mhz_ll0`, `top_fp_release_400khz_ll0_*`, `top_fp_release_400khz_ll1_k7_*`). At 1 MHz and 800 kHz the 240 to 40 A release still rings. At 1 MHz with the load line off the output overshoots 83.4 mV, the integrator winds down while the duty stays between its limits, the phase current falls to -26.8 A against the 40 A load, the output comes back 20.5 mV low 11.9 us after the edge, and the level trigger enters 53 times, because each FP_MAX_ON pulse starts the ring again. The step that follows then enters 6 to 24 samples late on the level trigger (`top_fp_release_1mhz_*`, `top_fp_release_800khz_ll1_k7`). With the load line on and LL_K 0, below the smallest filter time constant, the 400 kHz 240 to 40 A release enters 50 times (`top_fp_release_400khz_ll1_*`). No OV trips, with OV_TH at its reset value. A fix would have to damp the compensator's response to the largest releases and is not built. |
 | Balance edge lines outside the revised range | Section 8.7 of the Block Specification now ends BAL_KP at 832, from the derived gain margin. `top_edge_b_*`, `top_edge_c_*` and `top_edge_e_*` still run BAL_KP 1024 as probes beyond that range. Their trim-variation check (BAL_LIM / sqrt(2) rms over 40 updates at 400 kHz) is weak and cannot tell noise from oscillation at BAL_LIM 32. |
 | Sink after the release of a pre-biased start | One phase started from 0.8 V at 1 A with skipping off (Design Review, RL3) now ends soft start on the output-rule flag at 193 us, with no sink in diode emulation, no fast-path entry and no OV. After emulation is released the mean phase current first rises to about half the ripple, and the loop's recovery takes the phase current to -8.88 A at 400 kHz and -3.82 A at 1 MHz, 1.04 A and 1.28 A past the normal valley of a 1 A load, against the 1 A the test allows (`top_rl3_prebias_400khz`, `top_rl3_prebias_1mhz`). The phases enter forced conduction with no current and the integrator at the bottom, and the second preset gives them Vout / Vin, which from a zero valley carries half the ripple of each phase whatever the load. The preset is still needed there, because forced conduction at the wound-down duty would sink the output to undervoltage, and the update cannot tell this case from a phase lagging in continuous conduction or one carrying a light load (Block Specification, section 5.5). A release shaped over the first period of each phase is not built. |
 | Ramp out at 13.2 V with the balance loop off | The ramp step assumes 12 V, so at 13.2 V a shed phase ramps about 10% fast. At 400 kHz its mean current in the seventh period of the ramp is -0.93 A against 2.78 A of the linear ramp, 25.05% of I0 against the 25% of the Block Specification, section 8.6 (`top_ramp_nobal_13v2`). At 12 V both frequencies pass with 10.5% or less. |
