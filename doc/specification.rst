@@ -670,8 +670,9 @@ counted from the start of the rise, with ``s k (k + 1) / 2 >= M / 4`` codes
 (M in e units). Under the preset of continuous conduction
 at 8 phases, 400 kHz and 5 A per phase, each phase delivers about 8.8 A against
 5 A, the output rises at 7.6 mV/us (1.5 codes per update), and PT is 6.9 mV
-at 8.8 A per phase. The loop alone holds this overshoot to about 4 mV in the
-start-up tests, so the rule does not act there. At light load the margin is
+at 8.8 A per phase. There the loop bounds the overshoot before the rule
+acts. The 8-phase skip-mode starts of the start-up tests peak at most 7.4 mV
+above the setpoint or pre-bias (``top_startup_8ph_*``). At light load the margin is
 a fraction of a millivolt. A step of one pulse at the integrator's duty from
 an output on its target (0.75 mV at 0.3 A on one phase at 1 MHz, M of 28)
 sets F[n] after 4 to 7 updates, as the ADC rounds the step to one or two
