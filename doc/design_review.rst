@@ -235,7 +235,47 @@ PC6    The plan promised the first blocked cycle within 512 / L     low       Th
        to 45 waits up to 14 cycles where 512 / L is 11.4 to 13.8
 =====  ===========================================================  ========  ===========================================================  ==================================
 
-6 Droop Filter and Bank Shift
+6 Release, Droop Filter and Output Rule
+======================================
+
+After release 1.1 the plan was revised again, because the built block came
+back 20 mV low after a 240 to 120 A release at 1 MHz and tripped OV on the
+pulse of the fast path, entered the fast path 37 to 47 times after a release
+with the load line on, and biased the output by 0.5 to 0.75 mV in skip mode.
+The revisions carry short on-counts in forced conduction as well, pass the
+droop current through a low-pass filter, take the output-rule flag from a
+signal that does not follow ripple and noise and end the closed ramp on that
+flag, and move only the DC part of P at a bank change. One reviewer with no
+part in them read the requirements and the revised plan. The findings are
+listed below. Sections 7 to 9 give the findings of the review of the revised
+Block Specification sections that followed, before their RTL.
+
+=====  ===========================================================  ========  ===========================================================  ==================================
+No.    Failing case                                                 Severity  Fix                                                          Covered by
+=====  ===========================================================  ========  ===========================================================  ==================================
+RL1    Read with the port's sign (Vout minus Vref), the plan's      low       e is the setpoint minus the output, the setpoint being Vref  ``top_static_acc_4`` to ``_8``
+       "error sample plus the droop" moves the output 40 mV the               less the droop, as the Block Specification already stated    (load line on, 200 and 240 A),
+       wrong way at 200 A, and the fast-path exit fires at once                                                                            ``top_fp_exit_400khz_ll1``,
+                                                                                                                                           ``top_fp_exit_1mhz_ll1``
+RL2    Setting P's history to g x e at a bank change froze the      medium    The P and e histories are kept, both P taps move by          ``comp`` (changes 0 to 10 updates
+       transient part of P into the integrator: a lead of b0 = 3g             (g_new - g_old) x e[n] and the integrator by the opposite    after a step, every bank pair),
+       and b1 = -2g with a change one update after a step of 20               amount within its freeze rules, and a change to the same g   ``model_ref``, ``top_bank_*``
+       codes kept 40g too much in u, about 15 mV for tens of us               moves nothing
+RL3    A closed ramp that ends in a bounded time whatever the       high      The closed ramp ends at the first update, after its target   ``top_rl3_prebias_400khz``,
+       output hands an output 50 mV above its setpoint at 1 A to              reached the setpoint, whose output-rule flag is clear, and   ``top_rl3_prebias_1mhz``,
+       forced conduction, which sinks 140 to 200 uC through one               an output above the margin waits in the closed ramp while    ``top_ss_noload``,
+       phase and rings into the level trigger                                 the load discharges it                                       ``comp_flag``
+RL4    LL_K of 0 stays legal with the load line and the fast path   low       The Block Specification gives the smallest filter time       ``top_fp_release_400khz_ll1_k7_*``,
+       on, the setting measured to cycle: one fast-path pulse                 constant for the fast path with the load line on (195 us at  ``top_fp_release_1mhz_ll1_k8_*``,
+       moves the total current about 270 A, a droop step of 54                0.2 mOhm) and the recommended LL_K (7 at 400 kHz, 8 at 1     ``top_fp_release_800khz_ll1_k7``,
+       codes at k = 0, and k counts master periods                            MHz), which is also the smallest k that meets it             ``top_fp_release_*_ll1_[1-4]``
+                                                                                                                                           (LL_K 0, probes)
+=====  ===========================================================  ========  ===========================================================  ==================================
+
+The RL3 lines and the 1 MHz load-line lines fail and are listed under known
+issues in the README, with their figures.
+
+7 Droop Filter and Bank Shift
 =============================
 
 The load-line droop filter and the bank change that shifts only the DC part
@@ -267,7 +307,7 @@ DB5    DUTY_MIN above DUTY_MAX makes an update both high and low,   low       No
                                                                               directions
 =====  ===========================================================  ========  ===========================================================  ==================================
 
-7 DPWM Carry and Phase Ramps
+8 DPWM Carry and Phase Ramps
 ============================
 
 The short-pulse carry in forced conduction and the ramp step that moves the
@@ -299,7 +339,7 @@ DW6    MIN_ON + MIN_OFF above the period gives pulses that break    low       Th
        the minimum on time or the on-count limit                              exceed the smallest period, and what happens if it does
 =====  ===========================================================  ========  ===========================================================  ==================================
 
-8 Output-Rule Flag and Closed-Ramp End
+9 Output-Rule Flag and Closed-Ramp End
 ======================================
 
 The output-rule flag taken from a window mean of e against a margin that
