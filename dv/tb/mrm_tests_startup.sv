@@ -38,6 +38,11 @@ module mrm_tests_startup
   localparam real PLANT_COUT = 4.0e-3;
   localparam real F_ADC = 10.0e6;
   localparam real RAMP_FULL = 65536.0;
+
+  // Above about 43 the closed-ramp end band B = max(16 x tstep, 1024) exceeds
+  // 8 mV (11.75 mV at 64), so with skipping off diode emulation can be
+  // released with the output more than the 10 mV limit from its target.
+  localparam int SS_STEP_CAP = 32;
   localparam int ZC_TH_QUARTER_A = 16;
 
   // Balance loop settings from the recommended ranges (Block Specification,
@@ -118,8 +123,8 @@ module mrm_tests_startup
   // The open ramp raises Vout by VREF x SS_STEP / 65536 per error sample, so
   // the charge current of the output capacitance is COUT x that rate. It and
   // the load, with half the ripple of each phase, must stay below the limits of
-  // the phases that start. The step is the largest that does, and at most the
-  // reset value, on which the closed-ramp band and FP_ENTRY are based.
+  // the phases that start. The step is the largest that does, and at most
+  // SS_STEP_CAP.
   function automatic int ss_step_for(input int count, input real amps, input int period,
                                      input real vin);
     real per_step_a;
@@ -129,7 +134,7 @@ module mrm_tests_startup
     room_a = real'(count) * (PHASE_LIMIT_A - half_ripple(period, vin) - amps);
     step = int'($floor(room_a / per_step_a));
     if (real'(step) * per_step_a >= room_a) step--;
-    if (step > int'(RST_SS_STEP)) step = int'(RST_SS_STEP);
+    if (step > SS_STEP_CAP) step = SS_STEP_CAP;
     if (step < 1) step = 1;
     return step;
   endfunction
