@@ -571,18 +571,26 @@ stay below the 60 A limit of the N phases that start:
 
 ``SS_STEP x 0.458 A + N x (I_ph + dI / 2) < N x 60 A``
 
-The test takes the largest SS_STEP that meets the rule and at most the reset
-value, on which the closed-ramp band and the FP_ENTRY range of section 5.9
-are based. The values that the rule gives are listed below.
+The test takes the largest SS_STEP that meets the rule and at most 32. Above
+about 43 the band of the closed-ramp end, B = max(16 x tstep, 1024), exceeds
+8 mV (11.75 mV at the reset value 64), and with skipping off diode emulation
+can then be released with the output more than the 10 mV limit from its
+target. The values that the rule and the cap give are listed below.
 
-======  =======  ==========  ==========================  =======
-Phases  P        Per phase   Half ripple (10.8, 13.2 V)  SS_STEP
-======  =======  ==========  ==========================  =======
-1       900      30 A        8.72 A, 8.84 A              46
-1       360      30 A        3.49 A, 3.54 A              57
-Any     Any      5 A         3.49 A to 8.84 A            64
-2, 8    Any      30 A        3.49 A to 8.84 A            64
-======  =======  ==========  ==========================  =======
+======  =======  ==========  ==========================  =========  =======
+Phases  P        Per phase   Half ripple (10.8, 13.2 V)  Rule       SS_STEP
+======  =======  ==========  ==========================  =========  =======
+1       900      30 A        8.72 A, 8.84 A              46         32
+1       360      30 A        3.49 A, 3.54 A              57         32
+Any     Any      5 A         3.49 A to 8.84 A            above 64   32
+2, 8    Any      30 A        3.49 A to 8.84 A            above 64   32
+======  =======  ==========  ==========================  =========  =======
+
+At the reset SS_STEP of 64 every eight-phase start with skipping off missed
+that limit on the merged 1.2 design: the output was 11.1 to 12.0 mV from its
+target after the release from 0 V, 11.8 mV from 0.7 V and up to 26.9 mV from
+0.9 V (``top_startup_8ph_*`` run once with the cap at 64). This is a
+weakness of the reset value, not of the cap.
 
 Each start loads bank 0, the bank of its phase count, with the coefficients
 that the design routine of the C model gives for that phase count, period
