@@ -35,6 +35,8 @@ Testbench             Unit                                  Reference
 ``tb_sense_volt``     Error and Vin filters                 C reference model over DPI
 ``tb_comp``           Compensator                           C reference model and its
                                                             double-precision twin
+``tb_comp_flag``      Output-rule flag and closed-ramp end  Reference of section 5.5.1 in the
+                                                            bench
 ``tb_phase_est``      Load estimate                         64-bit model of section 8.4
 ``tb_phase_ctrl``     Phase state machines and count        Directed cases with ready models
 ``tb_phase_balance``  Current balance                       C reference model over DPI
@@ -129,6 +131,10 @@ Control law, anti-windup        ``comp``, ``top_coef_commit_1``     ``c_integ_fr
                                                                     ``c_integ_saturated``
 Duty, feedforward, clamps       ``comp``, ``top_vin_step_1``,       ``c_duty_clamp_high``,
                                 ``top_vin_step_2``                  ``c_duty_clamp_low``
+Output-rule flag, closed-ramp   ``comp_flag``, ``model_ref``,
+end                             ``top_rl3_prebias_*``,
+                                ``top_ss_noload``,
+                                ``top_light_skip_*``
 Loop states, soft start         ``comp``, ``top_loop_fixed_1`` to   ``c_loop_soft_start``,
                                 ``top_loop_fixed_3``,               ``c_loop_closed``,
                                 ``top_precharge_start``,            ``c_loop_stop_closed``,
