@@ -30,7 +30,7 @@ run_one() {
   if [[ $top == c-program ]]; then
     mkdir -p "$build/$name"
     gcc -O2 -std=c99 -Wall -Wextra -o "$build/$name/program" "${args[@]}" -lm > "$log" 2>&1 &&
-      timeout "${TEST_TIMEOUT:-900}" "$build/$name/program" "$seed" "$@" >> "$log" 2>&1
+      dv/with_slot.sh timeout "${TEST_TIMEOUT:-900}" "$build/$name/program" "$seed" "$@" >> "$log" 2>&1
     rc=$?
   else
     # The seed column is the only seed of a line, and the testbench reads it as +SEED
@@ -38,7 +38,7 @@ run_one() {
       echo "line $name gives +SEED, which comes from the seed column only" > "$log"
       rc=2
     else
-      timeout "${TEST_TIMEOUT:-900}" "$sim" "$top" "$build/$name" "$seed" "${args[@]}" "$@" \
+      dv/with_slot.sh timeout "${TEST_TIMEOUT:-900}" "$sim" "$top" "$build/$name" "$seed" "${args[@]}" "$@" \
         "+SEED=$seed" > "$log" 2>&1
       rc=$?
     fi

@@ -112,7 +112,7 @@ run_one() {
     data=""
     mkdir -p "$build/$name"
     gcc -O2 -std=c99 -Wall -Wextra -o "$build/$name/program" "${sources[@]}" -lm > "$log" 2>&1 &&
-      timeout "${TEST_TIMEOUT:-900}" "$build/$name/program" "$seed" "$@" >> "$log" 2>&1
+      dv/with_slot.sh timeout "${TEST_TIMEOUT:-900}" "$build/$name/program" "$seed" "$@" >> "$log" 2>&1
     rc=$?
   else
     local plusargs=()
@@ -133,7 +133,7 @@ run_one() {
     if [[ ! -f $build/$id/ok ]]; then
       summary="build failed, see $build/$id/compile.log"
     elif [[ -z $summary ]]; then
-      timeout "${TEST_TIMEOUT:-900}" "$build/$id/obj/sim" +verilator+seed+"$seed" \
+      dv/with_slot.sh timeout "${TEST_TIMEOUT:-900}" "$build/$id/obj/sim" +verilator+seed+"$seed" \
         +verilator+rand+reset+2 +verilator+coverage+file+"$data" "${plusargs[@]}" > "$log" 2>&1
       rc=$?
     fi
