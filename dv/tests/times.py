@@ -16,7 +16,7 @@ TABLE = ROOT / "dv/tests/cases/times.txt"
 
 HEADER = """\
 # Wall seconds of each line of tests.txt, written by dv/tests/times.py from
-# the results of make test and make test-verilator or make coverage. The
+# the results of make test and make test-verilator, each run on its own. The
 # runners start the longest lines first, and a line marked - before them.
 # name                          simulator  verilator
 """
