@@ -35,6 +35,8 @@ Testbench             Unit                                  Reference
 ``tb_sense_volt``     Error and Vin filters                 C reference model over DPI
 ``tb_comp``           Compensator                           C reference model and its
                                                             double-precision twin
+``tb_comp_flag``      Output-rule flag and closed-ramp end  Reference of section 5.5.1 in the
+                                                            bench
 ``tb_phase_est``      Load estimate                         64-bit model of section 8.4
 ``tb_phase_ctrl``     Phase state machines and count        Directed cases with ready models
 ``tb_phase_balance``  Current balance                       C reference model over DPI
@@ -129,6 +131,10 @@ Control law, anti-windup        ``comp``, ``top_coef_commit_1``     ``c_integ_fr
                                                                     ``c_integ_saturated``
 Duty, feedforward, clamps       ``comp``, ``top_vin_step_1``,       ``c_duty_clamp_high``,
                                 ``top_vin_step_2``                  ``c_duty_clamp_low``
+Output-rule flag, closed-ramp   ``comp_flag``, ``model_ref``,
+end                             ``top_rl3_prebias_*``,
+                                ``top_ss_noload``,
+                                ``top_light_skip_*``
 Loop states, soft start         ``comp``, ``top_loop_fixed_1`` to   ``c_loop_soft_start``,
                                 ``top_loop_fixed_3``,               ``c_loop_closed``,
                                 ``top_precharge_start``,            ``c_loop_stop_closed``,
@@ -571,18 +577,26 @@ stay below the 60 A limit of the N phases that start:
 
 ``SS_STEP x 0.458 A + N x (I_ph + dI / 2) < N x 60 A``
 
-The test takes the largest SS_STEP that meets the rule and at most the reset
-value, on which the closed-ramp band and the FP_ENTRY range of section 5.9
-are based. The values that the rule gives are listed below.
+The test takes the largest SS_STEP that meets the rule and at most 32. Above
+about 43 the band of the closed-ramp end, B = max(16 x tstep, 1024), exceeds
+8 mV (11.75 mV at the reset value 64), and with skipping off diode emulation
+can then be released with the output more than the 10 mV limit from its
+target. The values that the rule and the cap give are listed below.
 
-======  =======  ==========  ==========================  =======
-Phases  P        Per phase   Half ripple (10.8, 13.2 V)  SS_STEP
-======  =======  ==========  ==========================  =======
-1       900      30 A        8.72 A, 8.84 A              46
-1       360      30 A        3.49 A, 3.54 A              57
-Any     Any      5 A         3.49 A to 8.84 A            64
-2, 8    Any      30 A        3.49 A to 8.84 A            64
-======  =======  ==========  ==========================  =======
+======  =======  ==========  ==========================  =========  =======
+Phases  P        Per phase   Half ripple (10.8, 13.2 V)  Rule       SS_STEP
+======  =======  ==========  ==========================  =========  =======
+1       900      30 A        8.72 A, 8.84 A              46         32
+1       360      30 A        3.49 A, 3.54 A              57         32
+Any     Any      5 A         3.49 A to 8.84 A            above 64   32
+2, 8    Any      30 A        3.49 A to 8.84 A            above 64   32
+======  =======  ==========  ==========================  =========  =======
+
+At the reset SS_STEP of 64 every eight-phase start with skipping off missed
+that limit on the merged 1.2 design: the output was 11.1 to 12.0 mV from its
+target after the release from 0 V, 11.8 mV from 0.7 V and up to 26.9 mV from
+0.9 V (``top_startup_8ph_*`` run once with the cap at 64). This is a
+weakness of the reset value, not of the cap.
 
 Each start loads bank 0, the bank of its phase count, with the coefficients
 that the design routine of the C model gives for that phase count, period

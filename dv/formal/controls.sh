@@ -47,7 +47,7 @@ run_control() {
     args+=("$task")
     dir=$tree/run_$task
   fi
-  (cd "$tree/dv/formal" && timeout "$limit" sby "${args[@]}" > "$tree/sby.log" 2>&1)
+  (cd "$tree/dv/formal" && "$root/dv/with_slot.sh" timeout "$limit" sby "${args[@]}" > "$tree/sby.log" 2>&1)
   local status
   status=$(awk 'NR == 1 { print $1 }' "$dir/status" 2> /dev/null)
   local failed
