@@ -249,26 +249,26 @@ on a clean clone of this release.
 | Line coverage of the regulator's RTL after exclusions, whole test list | at least 90% | 99.6% (2616 of 2626) | `make coverage` |
 | Branch coverage of the regulator's RTL after exclusions | at least 90% | 98.9% (1141 of 1154) | `make coverage` |
 | Cover points of the test plan | every one hit | 76 of 76 | `make coverage` |
-| Synthesis at 2.78 ns, ASAP7 slow corner, by the tool's layout estimate | no negative slack | +1 ps, 78,341 cells, 14,343 registers, 11,235 um2 | `make synth` |
+| Synthesis at 2.78 ns, ASAP7 slow corner, by the tool's layout estimate | no negative slack | +7 ps, 84,917 cells, 15,429 registers, 12,189 um2 | `make synth` |
 
 ### Layout of the regulator
 
 The whole regulator was laid out in one piece, with no reduction in size,
-from the release 1.1 RTL. The figures below come from the routed layout, timed
+from the release 1.2 RTL. The figures below come from the routed layout, timed
 after extraction at both corners, and from the gate-level simulations. WC is
 the slow corner (SS, 0.63 V, 100 C) and BC the fast one (FF, 0.77 V, 25 C).
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Setup slack at 2.78 ns, WC | no negative slack | +229.2 ps | `make pnr` |
+| Setup slack at 2.78 ns, WC | no negative slack | +205.7 ps | `make pnr` |
 | Hold slack, WC | no negative slack | +50.2 ps | `make pnr` |
-| Setup slack, BC | no negative slack | +1003.6 ps | `make pnr` |
-| Hold slack, BC | no negative slack | +16.7 ps | `make pnr` |
-| Hold buffers inserted by the hold repair | reported only | 855 | `make pnr` |
-| Cells after layout | reported only | 83,110 logic cells (hold and clock buffers included), 96,469 tap and fill cells | `make pnr` |
-| Cell area, core and die | reported only | 11,700 um2 of cells, core 22,407 um2, die 23,685 um2 | `make pnr` |
-| Core utilization | reported only | 52.2% | `make pnr` |
-| Routing | no unrouted net, no router DRC violation | 89,483 signal nets, 0 unrouted, 0 violations | `make pnr` |
+| Setup slack, BC | no negative slack | +995.4 ps | `make pnr` |
+| Hold slack, BC | no negative slack | +14.0 ps | `make pnr` |
+| Hold buffers inserted by the hold repair | reported only | 824 | `make pnr` |
+| Cells after layout | reported only | 90,474 logic cells (hold and clock buffers included), 106,185 tap and fill cells | `make pnr` |
+| Cell area, core and die | reported only | 12,723 um2 of cells, core 24,313 um2, die 25,643 um2 | `make pnr` |
+| Core utilization | reported only | 52.3% | `make pnr` |
+| Routing | no unrouted net, no router DRC violation | 97,889 signal nets, 0 unrouted, 0 violations | `make pnr` |
 | Slew, capacitance and fanout limits | no violation | 0 violations | `make pnr` |
 | Routed netlist against the RTL | proved equal | equivalent (exit 0) | `make pnr` |
 | `top_loop_fixed_1` on the synthesized netlist | passes | 521 checks passed | `make gls` |
@@ -279,7 +279,7 @@ The port delays are now counted from a virtual clock at the estimated tree
 insertion, and the hold uncertainty is 10 ps instead of the 50 ps of setup
 (Implementation, section 2). The hold buffers were counted by the same layout
 script for each constraint set on the release 1.0 RTL, and once more on the
-release 1.1 RTL.
+release 1.1 and 1.2 RTL.
 
 | Constraints | Hold buffers | WC setup | BC hold | Layout logic cells |
 |---|---|---|---|---|
@@ -287,6 +287,7 @@ release 1.1 RTL.
 | Virtual port clock at 190 ps, 50 ps hold uncertainty | 10,458 (4 hold violations left) | +212.5 ps | +8.7 ps | 91,763 |
 | Virtual port clock and 10 ps hold uncertainty | 840 | +300.7 ps | +18.0 ps | 82,109 |
 | The same on the release 1.1 RTL | 855 | +229.2 ps | +16.7 ps | 83,110 |
+| The same on the release 1.2 RTL | 824 | +205.7 ps | +14.0 ps | 90,474 |
 
 Most of the 12,498 buffers were not on port paths. They padded about 7,400
 short register-to-register paths (an enable mux feeding back into its own
@@ -295,15 +296,15 @@ and logic delay of such a path at the fast corner. The virtual port clock
 removed about 2,000 of them and the hold uncertainty the rest.
 
 The gate-level tests ran on the synthesized netlist. The wall times below were
-measured in one run of `make pnr` and `make gls` on 8 cores shared with other
-jobs.
+measured in one run of `make pnr NPROC=4` and `make gls NPROC=4` on the
+release 1.2 RTL, on 8 cores shared with other jobs.
 
 | Step | Wall time |
 |---|---|
-| Synthesis | 20 s |
-| Layout, floorplan to GDS | 179 s |
-| Equivalence proof of the routed netlist | 70 s |
-| Gate-level tests (`make gls`, after synthesis) | 70 s |
+| Synthesis | 37 s |
+| Layout, floorplan to GDS | 345 s |
+| Equivalence proof of the routed netlist | 118 s |
+| Gate-level tests (`make gls`, after synthesis) | 82 s |
 
 ### DPC
 
