@@ -218,8 +218,8 @@ on a clean clone of this release.
 | Hinted step 40 to 200 A at 1 A/ns, two phases, hint 60 us ahead | at most 30 mV | 20.3 mV and 16.4 mV (two seeds) | `make test` (`top_hint_step*`) |
 | The same step without a hint | reported only | 47.2 mV | `make test` (`top_nohint_step`) |
 | Overload recovery, 15, 25 and 100 us in current limit at 1 MHz and 400 kHz, then 120 A, and the unhinted step on two phases held by their limits | at most 20 mV, no OV | 3.9 to 9.2 mV, no OV | `make test` (`top_ovl_recovery_*`, `top_overload_step`) |
-| Start-up from 0 V, 0.7 V and 0.9 V, 8 phases, 400 kHz and 1 MHz, skip on and off, 5 and 30 A per phase, 10.8 and 13.2 V | no more than 10 mV over the setpoint or pre-bias, no sink over 1 A above target in diode emulation, output within 10 mV of target after emulation is released, no overcurrent or cause in soft start, static accuracy | 24 of 48 starts pass, worst overshoot 7.41 mV; every start with skipping off misses the 10 mV after the release (see known issues) | `make test` (`top_startup_8ph_*`) |
-| The same start-up matrix with 1 and 2 phases | as above | 42 of 96 starts pass (see known issues) | `make test` (`top_startup_1ph_*`, `top_startup_2ph_*`) |
+| Start-up from 0 V, 0.7 V and 0.9 V, 8 phases, 400 kHz and 1 MHz, skip on and off, 5 and 30 A per phase, 10.8 and 13.2 V | no more than 10 mV over the setpoint or pre-bias, no sink over 1 A above target in diode emulation, output within 10 mV of target after emulation is released, no overcurrent or cause in soft start, static accuracy | 48 of 48 starts pass at SS_STEP 32, worst overshoot 5.16 mV, Vout within 8.67 mV of target after the release, mean errors within 0.028 mV | `make test` (`top_startup_8ph_*`) |
+| The same start-up matrix with 1 and 2 phases | as above | 66 of 96 starts pass (see known issues) | `make test` (`top_startup_1ph_*`, `top_startup_2ph_*`) |
 | 8 phases, 1 MHz, 13.2 V, 5 A, skip mode, pre-biased at 0.7 V | at most 10 mV overshoot | 0.59 mV | `make test` (`top_lr4_8ph_1mhz_prebias`) |
 | Skip mode, phase added at 130 A on 4 phases at 400 kHz | sharing within 3% | 2.54% | `make test` (`top_skip_add_130a`) |
 | Two phases at 5 A each in skip mode | both fire | 239 pulses each, 0.12% apart | `make test` (`top_skip_two_400khz`) |
@@ -340,7 +340,7 @@ also list weaknesses that no failing test line shows.
 
 | Item | Reason |
 |---|---|
-| Start-up at the SS_STEP of the rule | The start-up matrix now programs SS_STEP by the rule of the Block Specification, section 5.5, which allows the reset value 64 for every start but one phase at 30 A (46 at 400 kHz, 57 at 1 MHz), where release 1.1 ran every start at 32. 78 of the 144 starts miss a limit (release 1.1: 26). With skipping off the output is 11.1 to 13.8 mV from its target after diode emulation is released, at 8 phases as well (up to 26.9 mV from 0.9 V), where one such start run at SS_STEP 32 on the same design gives 7.87 mV. One phase from 0 V reaches 63.7 A at 1 MHz, past the 60 A limit of the test, and ten one-phase starts from 0 V do not settle by 1 ms. One-phase mean errors reach 1.87 mV in the 200 us window (`top_startup_*`). The skip-mode bias of release 1.1 is gone: eight-phase mean errors lie within 0.043 mV, and `top_light_skip_1` and `top_light_skip_2` pass. |
+| Start-up with one and two phases | The start-up matrix programs SS_STEP by the rule of the Block Specification, section 5.5, capped at 32 (Test Plan, section 7.1). 30 of the 96 one- and two-phase starts miss a limit (release 1.1: 23), and every eight-phase start passes. At 1 MHz and 30 A one phase from 0 V reaches 62.3 to 63.2 A, past the 60 A limit of the test, and with skipping on the overcurrent cause stops the rail. One phase at 400 kHz settles slowly, five starts from 0 V do not settle by 1 ms, and mean errors reach -6.76 mV and +1.92 mV in the 200 us window. With skipping off at 400 kHz the output is up to 13.3 mV from its target after diode emulation is released (`top_startup_1ph_*`, `top_startup_2ph_*`). The skip-mode bias of release 1.1 is gone: `top_light_skip_1` and `top_light_skip_2` pass. |
 | SKIP_MARGIN above one code | With SKIP_MARGIN above 64 the output can sit between one code and the margin above its target, where the output rule does not skip and the closed ramp, which ends only within one code, does not end. At no load soft start then holds until SS_TIMEOUT. This was seen with 128 in `top_random_4` and `top_edge_f_400khz`, which pass at the reset value of 64 (Block Specification, section 5.5). |
 | Fast path after a load release | The slope trigger no longer cycles after a release (`top_edge_e_1mhz` and `top_edge_c_400khz` pass), but the level trigger, which stays armed, still enters. At 1 MHz with the load line off the integrator winds down while the duty sits under the MIN_ON floor, the output comes back 20.1 to 20.6 mV low about 12 us after a 240 to 120 A release, the level trigger enters on that real undershoot, and its FP_MAX_ON pulse trips OV at 0.853 to 0.856 V (`top_edge_c_1mhz`, `top_fp_release_1mhz_ll0_*`, `top_fp_step_1mhz_ll0`). At 400 kHz the 240 to 40 A release rings and the level trigger enters 46 times, and the following step enters 8 to 11 samples late. With the load line on, the setpoint rises with the sensed current faster than the output after a release, the level trigger enters 37 to 47 times, and the step enters 20 to 32 samples late (`top_fp_release_*_ll1_*`). The fixes not yet built are a freeze of the integrator below the MIN_ON floor, a level trigger held off until the slope trigger re-arms after a release, and a slew-limited droop term. The release tests set OV_TH above the plant's own release overshoot (up to 147 mV at 1 MHz for 240 to 40 A, from the phases' MIN_ON floor), which the Test Plan derives. |
 | Phase current at a shed with the balance loop off | A phase in RAMP_OUT lowers only its weight in the sharing quotient. With the balance loop off its current does not ramp, and it collapses when the phase goes TRI (12.5 A per phase at 100 A on 8 phases in `top_bank_switch_2`), which the loop then has to absorb. The 8-period current ramp of the requirements holds only with the balance loop on. |
