@@ -218,7 +218,7 @@ on a clean clone of this release.
 | Hinted step 40 to 200 A at 1 A/ns, two phases, hint 60 us ahead | at most 30 mV | 20.3 mV and 16.4 mV (two seeds) | `make test` (`top_hint_step*`) |
 | The same step without a hint | reported only | 47.2 mV | `make test` (`top_nohint_step`) |
 | Overload recovery, 15, 25 and 100 us in current limit at 1 MHz and 400 kHz, then 120 A, and the unhinted step on two phases held by their limits | at most 20 mV, no OV | 3.9 to 9.2 mV, no OV | `make test` (`top_ovl_recovery_*`, `top_overload_step`) |
-| Start-up from 0 V, 0.7 V and 0.9 V, 8 phases, 400 kHz and 1 MHz, skip on and off, 5 and 30 A per phase, 10.8 and 13.2 V | no more than 10 mV over the setpoint or pre-bias, no sink over 1 A above target in diode emulation, output within 10 mV of target after emulation is released, no overcurrent or cause in soft start, static accuracy | 48 of 48 starts pass at SS_STEP 32, worst overshoot 5.16 mV, Vout within 8.67 mV of target after the release, mean errors within 0.028 mV | `make test` (`top_startup_8ph_*`) |
+| Start-up from 0 V, 0.7 V and 0.9 V, 8 phases, 400 kHz and 1 MHz, skip on and off, 5 and 30 A per phase, 10.8 and 13.2 V | no more than 10 mV over the setpoint or pre-bias, no sink over 1 A above target in diode emulation, output within 10 mV of target after emulation is released, no overcurrent or cause in soft start, static accuracy | 48 of 48 starts pass at SS_STEP 32, worst overshoot 5.16 mV, Vout within 9.13 mV of target after the release, mean errors within 0.057 mV | `make test` (`top_startup_8ph_*`) |
 | The same start-up matrix with 1 and 2 phases | as above | 66 of 96 starts pass (see known issues) | `make test` (`top_startup_1ph_*`, `top_startup_2ph_*`) |
 | 8 phases, 1 MHz, 13.2 V, 5 A, skip mode, pre-biased at 0.7 V | at most 10 mV overshoot | 0.59 mV | `make test` (`top_lr4_8ph_1mhz_prebias`) |
 | Skip mode, phase added at 130 A on 4 phases at 400 kHz | sharing within 3% | 2.54% | `make test` (`top_skip_add_130a`) |
