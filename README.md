@@ -233,8 +233,8 @@ on a clean clone of this release.
 | Hinted step 40 to 200 A at 1 A/ns, two phases, hint 60 us ahead | at most 30 mV | 20.3 mV and 16.4 mV (two seeds) | `make test` (`top_hint_step*`) |
 | The same step without a hint | reported only | 47.2 mV | `make test` (`top_nohint_step`) |
 | Overload recovery, 15, 25 and 100 us in current limit at 1 MHz and 400 kHz, then 120 A, and the unhinted step on two phases held by their limits | at most 20 mV, no OV | 3.9 to 9.2 mV, no OV | `make test` (`top_ovl_recovery_*`, `top_overload_step`) |
-| Start-up from 0 V, 0.7 V and 0.9 V, 8 phases, 400 kHz and 1 MHz, skip on and off, 5 and 30 A per phase, 10.8 and 13.2 V | no more than 10 mV over the setpoint or pre-bias, no sink over 1 A above target in diode emulation, output within 10 mV of target after emulation is released, no overcurrent or cause in soft start, static accuracy | 24 of 48 starts pass, worst overshoot 7.41 mV; every start with skipping off misses the 10 mV after the release (see known issues) | `make test` (`top_startup_8ph_*`) |
-| The same start-up matrix with 1 and 2 phases | as above | 42 of 96 starts pass (see known issues) | `make test` (`top_startup_1ph_*`, `top_startup_2ph_*`) |
+| Start-up from 0 V, 0.7 V and 0.9 V, 8 phases, 400 kHz and 1 MHz, skip on and off, 5 and 30 A per phase, 10.8 and 13.2 V | no more than 10 mV over the setpoint or pre-bias, no sink over 1 A above target in diode emulation, output within 10 mV of target after emulation is released, no overcurrent or cause in soft start, static accuracy | 48 of 48 starts pass at SS_STEP 32, worst overshoot 5.16 mV, Vout within 9.13 mV of target after the release, mean errors within 0.057 mV | `make test` (`top_startup_8ph_*`) |
+| The same start-up matrix with 1 and 2 phases | as above | 66 of 96 starts pass (see known issues) | `make test` (`top_startup_1ph_*`, `top_startup_2ph_*`) |
 | 8 phases, 1 MHz, 13.2 V, 5 A, skip mode, pre-biased at 0.7 V | at most 10 mV overshoot | 0.59 mV | `make test` (`top_lr4_8ph_1mhz_prebias`) |
 | Skip mode, phase added at 130 A on 4 phases at 400 kHz | sharing within 3% | 2.54% | `make test` (`top_skip_add_130a`) |
 | Two phases at 5 A each in skip mode | both fire | 239 pulses each, 0.12% apart | `make test` (`top_skip_two_400khz`) |
@@ -402,7 +402,8 @@ also list weaknesses that no failing test line shows.
 
 | Item | Reason |
 |---|---|
-| Start-up at the SS_STEP of the rule | The start-up matrix now programs SS_STEP by the rule of the Block Specification, section 5.5, which allows the reset value 64 for every start but one phase at 30 A (46 at 400 kHz, 57 at 1 MHz), where release 1.1 ran every start at 32. 78 of the 144 starts miss a limit (release 1.1: 26). With skipping off the output is 11.1 to 13.8 mV from its target after diode emulation is released, at 8 phases as well (up to 26.9 mV from 0.9 V), where one such start run at SS_STEP 32 on the same design gives 7.87 mV. One phase from 0 V reaches 63.7 A at 1 MHz, past the 60 A limit of the test, and ten one-phase starts from 0 V do not settle by 1 ms. One-phase mean errors reach 1.87 mV in the 200 us window (`top_startup_*`). The skip-mode bias of release 1.1 is gone: eight-phase mean errors lie within 0.043 mV, and `top_light_skip_1` and `top_light_skip_2` pass. |
+| Start-up with one and two phases | The start-up matrix programs SS_STEP by the rule of the Block Specification, section 5.5, capped at 32 (Test Plan, section 7.1). 30 of the 96 one- and two-phase starts miss a limit (release 1.1: 23), and every eight-phase start passes. At 1 MHz and 30 A one phase from 0 V reaches 62.3 to 63.2 A, past the 60 A limit of the test, and with skipping on the overcurrent cause stops the rail. One phase at 400 kHz settles slowly, five starts from 0 V do not settle by 1 ms, and mean errors reach -6.76 mV and +1.92 mV in the 200 us window. With skipping off at 400 kHz the output is up to 13.3 mV from its target after diode emulation is released (`top_startup_1ph_*`, `top_startup_2ph_*`). The skip-mode bias of release 1.1 is gone: `top_light_skip_1` and `top_light_skip_2` pass. |
+| Start-up at the reset SS_STEP | The closed ramp ends with the output at most B = max(16 x tstep, 1024) below its target (Block Specification, section 5.5), and B grows past 8 mV above an SS_STEP of about 43. At the reset SS_STEP of 64 (B 11.75 mV) every eight-phase start with skipping off released diode emulation with the output 11.1 to 26.9 mV from its target, past the 10 mV of the start-up test, where the same starts at 32 pass. The start-up matrix therefore caps SS_STEP at 32 (Test Plan, section 7.1). An end band that does not grow with the step was tried (4 mV) and made one- and two-phase release overshoot worse, and was not adopted. |
 | Light-load hold of the output rule | After a step down to a light load in skip mode the output rule holds the output about its margin plus half a pulse above its target until the integrator has wound down, which takes milliseconds at 0.3 A on one phase. `top_light_skip_1` (0.5 A on two phases) and `top_light_skip_2` (0.3 A on one phase) measure +0.39 mV and +0.41 mV over their window, inside 0.5 mV but close to it. A faster wind-down of the integrator while the rule skips is not built (Block Specification, section 5.5.2). |
 | Fast path after a load release | Short on-counts are now carried in forced conduction, so the duty reaches zero and no 240 to 120 A release enters the fast path, and every 400 kHz release line with the load line off or at the recommended LL_K passes (`top_edge_c_1mhz`, `top_fp_step_1mhz_ll0`, `top_fp_release_400khz_ll0_*`, `top_fp_release_400khz_ll1_k7_*`). At 1 MHz and 800 kHz the 240 to 40 A release still rings. At 1 MHz with the load line off the output overshoots 83.4 mV, the integrator winds down while the duty stays between its limits, the phase current falls to -26.8 A against the 40 A load, the output comes back 20.5 mV low 11.9 us after the edge, and the level trigger enters 53 times, because each FP_MAX_ON pulse starts the ring again. The step that follows then enters 6 to 24 samples late on the level trigger (`top_fp_release_1mhz_*`, `top_fp_release_800khz_ll1_k7`). With the load line on and LL_K 0, below the smallest filter time constant, the 400 kHz 240 to 40 A release enters 50 times (`top_fp_release_400khz_ll1_*`). No OV trips, with OV_TH at its reset value. A fix would have to damp the compensator's response to the largest releases and is not built. |
 | Balance edge lines outside the revised range | Section 8.7 of the Block Specification now ends BAL_KP at 832, from the derived gain margin. `top_edge_b_*`, `top_edge_c_*` and `top_edge_e_*` still run BAL_KP 1024 as probes beyond that range. Their trim-variation check (BAL_LIM / sqrt(2) rms over 40 updates at 400 kHz) is weak and cannot tell noise from oscillation at BAL_LIM 32. |
