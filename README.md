@@ -336,6 +336,7 @@ reported no mismatch.
 | Branch coverage of the same | at least 90% | 99.5% (371 of 373) | `make coverage` (DPC part) |
 | Cover points of the DPC Test Plan | every one hit | 64 of 64 | `make coverage` (DPC part) |
 | Deliberate one-line faults of the DPC units (M31 to M60, test bugs applied to copies) | each caught by its test or proved equivalent, at most two waived | 22 caught, 8 proved equivalent, none waived | `make mutants` |
+| Formal proofs: enables per window at a constant level, release rate and floor, 64-bit blocked-count reads, refused writes and threshold order, telemetry samples used once or counted (DPC Test Plan, section 9) | proved, each with a control that fails | 5 of 5 complete by k-induction at depth 2 (pattern at W = 4 to 6), 9 of 9 controls fail as they must | `make formal`, `make formal-controls` |
 
 The first droop of a load step with no rise time reaches its minimum one
 plant step (2.8 ns) after the step, a quarter period of the 100 MHz die
@@ -422,19 +423,32 @@ also list weaknesses that no failing test line shows.
 | Droop path on a ramped load | With the load ramped over 50 and 200 ns the droop path blocks clusters well before the first-droop minimum, yet the minimum is 5.9 and 4.9 mV lower with it (`dpc_load_ramp_50ns`, `dpc_load_ramp_200ns`). The blocked cycles of the pattern switch the throttled clusters on and off from cycle to cycle, and the plant's package, resonant with the die at 100 MHz, rings by up to 30 mV between cycles. Whether a die with the local decoupling of real clusters rings the same way was not examined (DPC Test Plan, section 10.1). |
 | Gate-level tests | The netlist runs keep every check made at the ports, the cycle-by-cycle comparison with the C model included, but the assertions inside the RTL units do not run on a netlist. The layout was made at NS = 8 and NC = 16 only. |
 | Sizes under test | The top-level testbench runs at NS = 8 and NC = 16 and, for nine lines, at NS = 4 and NC = 8. No other size runs at the top level. The register-file and throttle benches also run at smaller sizes. |
+| Formal proof of the pattern at full width | The enable pattern is proved at widths of 4 to 6 bits in CI (7 with `FORMAL_ALL=1`). A proof at 8 bits was stopped undecided after 35 minutes of induction on a loaded machine, so the full width is checked in simulation only (`formal_dpc_pattern` and the port assertion of every `dpc_*` line). |
+| Register without a reset in the cap unit | Synthesis takes 57 register bits as constants, among them `base_r[0]` of the class split, a datapath register with no reset that is always loaded with zero and is taken to power up with that value. The equivalence proof and the reset-from-X bench pass, but the RTL register was not given a reset or removed. |
 | Testbench clock | The regulator's bench had a race at time zero under Verilator (a falling clock edge before reset), now fixed. The DPC benches start their clocks the same way, and no such race has been seen in them, but they were not changed. |
 ## Release
 
-The regulator is at release 1.1. Every feature of the requirements is built.
-This release adds the light-load pulse rules of diode emulation, the slope
-trigger armed on a settled error, the bank-pair check of the compensator, the
-revised balance range, port delays referenced to the clock tree and a hold
-uncertainty of its own. The targets it misses are the known issues above,
-each with its measured figure. `make pnr`, `make equiv` and `make gls` were
-run on the release 1.1 RTL and are not part of CI.
+The regulator is at release 1.2. Every feature of the requirements is built.
+This release carries short on-counts in forced conduction as well as in
+diode emulation, so the duty reaches zero and a 240 to 120 A release no
+longer ends in OV. It adds the low-pass filter of the load-line droop (LL_K,
+with the smallest time constant and the recommended settings in the Block
+Specification, section 5.10), the output-rule flag taken from a 16-update
+mean of the error against a margin that follows the load pulse (SKIP_K), the
+end of the closed ramp on that flag, the bank change that moves only the DC
+part of P, and the phase current ramp with the balance loop off. The skip-mode
+bias of release 1.1 is gone, and every test that passed at release 1.1 passes.
+The targets it misses are the known issues above, each with its measured
+figure. `make pnr`, `make equiv` and `make gls` were run on the release 1.2
+RTL and are not part of CI.
 
-The DPC is built complete: every unit and feature of its specification is in
-RTL, wired into `mrm_dpc_top` and tested there against its C model and plant.
-It has been laid out, its routed netlist proved equal to the RTL and its
-synthesized netlist simulated (`make pnr-dpc`, `make gls-dpc`), outside CI.
-Its coverage is gated as the regulator's is.
+The DPC is at release 1.0. Every unit and feature of its specification is in
+RTL, wired into `mrm_dpc_top` and tested there against its C model and plant,
+at NS = 8 and NC = 16 and, for nine lines, at NS = 4 and NC = 8. Its coverage
+is gated at 90% of lines and branches with 64 cover points, five of its
+properties are proved by `make formal`, and it has been laid out whole, its
+routed netlist proved equal to the RTL and its synthesized netlist simulated
+(`make pnr-dpc`, `make gls-dpc`), outside CI. Every target of its
+architecture is listed above beside its measured figure. What stays open is
+the droop path on a load ramped over 50 and 200 ns, where the minimum is lower
+with the path than without it, and the other DPC items of the known issues.
