@@ -20,13 +20,25 @@ if [[ ! -f ${slots[0]} ]]; then
   exit 2
 fi
 
+# A command with SLOT_FIRST set leaves a marker while it waits, and the others
+# take no slot while a marker is left. Without it the formal proofs, which
+# are few, lose most races for a free slot to the many runs of the lists.
+marker=""
+if [[ -n ${SLOT_FIRST:-} ]]; then
+  marker=$RUN_SLOTS/first.$$
+  : > "$marker"
+  trap 'rm -f "$marker"' EXIT
+fi
+
 # flock gives 200 for a slot in use, which no command of the runners returns
 busy=200
 while :; do
-  for slot in "${slots[@]}"; do
-    flock -n -E "$busy" "$slot" "$@"
-    rc=$?
-    [[ $rc -eq $busy ]] || exit "$rc"
-  done
+  if [[ -n $marker ]] || ! compgen -G "$RUN_SLOTS/first.*" > /dev/null; then
+    for slot in "${slots[@]}"; do
+      flock -n -E "$busy" "$slot" bash -c 'rm -f "$0"; exec "$@"' "$marker" "$@"
+      rc=$?
+      [[ $rc -eq $busy ]] || exit "$rc"
+    done
+  fi
   sleep 1
 done

@@ -67,7 +67,7 @@ for sby_file in *.sby; do
   fi
   (
     start=$SECONDS
-    "$root/dv/with_slot.sh" timeout "$limit" sby "${args[@]}" > "$build/$name.log" 2>&1
+    SLOT_FIRST=1 "$root/dv/with_slot.sh" timeout "$limit" sby "${args[@]}" > "$build/$name.log" 2>&1
     echo "$?" > "$build/$name.rc"
     echo "$((SECONDS - start))" > "$build/$name.time"
   ) &
