@@ -151,8 +151,10 @@ Both are SystemVerilog at one clock of 360 MHz in ASAP7.
 ## Build and test
 
 The test command is `make test`. CI runs `bash .ci/run`, which installs the
-distribution packages it needs and calls `make lint`, `make elab`,
-`make test`, `make mutants`, `make formal` and `make coverage`.
+distribution packages it needs, calls `make lint` and `make elab`, and then
+starts `make formal`, `make mutants`, `make test` and `make coverage`
+together. Every step prints its log whole, with its exit code and wall time,
+when it ends, and CI fails if any step fails.
 
 Every line of the test list gives its seed, which the runner passes to the
 simulator and, as `+SEED`, to the testbench. The seed drives the testbench's
@@ -183,16 +185,47 @@ failures. Both targets share the builds in `build/verilator`, and Verilator
 skips a build whose sources and options have not changed, so either target
 run after the other only reruns the tests.
 
-The steps of `.ci/run` were timed on a clean clone with an empty HOME on
-this 8-core machine, shared with other jobs, in two runs: lint, elab and the
-test list took 12.6 minutes, then lint, elab and the mutants 5.9 minutes,
-the formal proofs 3.5 minutes and the Verilator coverage runs 21.0 minutes,
-about 43 minutes in all. The test list, the mutants with their equivalence
-proofs and the Verilator builds and runs take nearly all of it. The test
-list has grown by the DPC and the new regulator tests since release 1.0,
-when the whole run took 16.1 minutes and about an hour on 2 cores. It was
-not timed on 2 cores now and is expected to take well over an hour there,
-inside the two hours that CI allows but past the half hour aimed at.
+The four steps share one pool of run slots, one per core. Every simulator run,
+Verilator run and proof file takes a slot through `dv/with_slot.sh` while it
+runs, so the cores left idle by the tail of one step go to the others, and no
+run shares its core. The time limit of a run starts when it has its slot, and
+a waiting proof file takes the next free slot before any other run. The
+Verilator builds and the mutants' equivalence proofs run outside the pool.
+
+Both test runners start the longest lines first, from the run times in
+`dv/tests/cases/times.txt`, and start a line without a figure before all
+others. The table is written by `dv/tests/times.py` from the results of
+`make test` and `make test-verilator`, each run on its own, because under
+`.ci/run` a line's time includes its wait for a slot. It should be written
+again after lines are added. The Verilator builds leave the code that runs once
+unoptimized, which shortens the build of each testbench and changes neither
+the runs nor their coverage data.
+
+Before the steps shared the cores, `.ci/run` ran them one after another and
+took about 43 minutes on this 8-core machine while other jobs shared it. The
+test list took 12.6 minutes, the mutants 5.9, the formal proofs 3.5 and the
+Verilator coverage runs 21.0, and lint and elab the rest.
+
+The run with the shared pool was started on a fresh clone with an empty HOME,
+once on all 8 cores and once held to two cores with `taskset -c 0,1`, both at
+the same time and while other jobs kept the load average of the machine
+between 30 and 100. Neither run had finished 38 minutes after its start, so no
+whole-run time is given for either, and both must be timed again on a machine
+with less load. The table below gives how far each run had come at that point.
+
+| Step | 8 cores | 2 cores |
+|---|---|---|
+| `make lint`, `make elab` | passed in about 10 s | passed in about 10 s |
+| `make formal` | ended after 37 minutes, the hint-log proof past its 600 s limit | 4 of 8 proof files ended, the hint-log proof past its 600 s limit |
+| `make mutants` | not finished | not finished |
+| `make test` | 84 of 196 lines, `top_startup_8ph_0v7` past its 900 s limit | 6 of 196 lines |
+| `make coverage` | 7 of 27 testbenches built, 69 of 196 lines run | 1 of 27 testbenches built, 2 lines run |
+
+The proof file that ended last had waited for a slot for most of that time,
+which led to the priority of the proofs in the pool. Under the same load the
+hint-log proof also passed its limit in a run of `make formal` alone. The
+start-up line with eight phases was not timed on a quiet machine, so it is not
+known whether it meets its limit there.
 
 The simulator, synthesis, layout and equivalence tools are named only in
 `tools/`, whose README gives their versions and the step each one runs.
