@@ -209,23 +209,24 @@ Verilator coverage runs 21.0, and lint and elab the rest.
 The run with the shared pool was started on a fresh clone with an empty HOME,
 once on all 8 cores and once held to two cores with `taskset -c 0,1`, both at
 the same time and while other jobs kept the load average of the machine
-between 30 and 100. Neither run had finished 38 minutes after its start, so no
-whole-run time is given for either, and both must be timed again on a machine
-with less load. The table below gives how far each run had come at that point.
+between 30 and 100. Neither run had finished 58 minutes after its start, so
+no whole-run time is given for either, and both must be timed again on a
+machine with less load. The table below gives how far each run had come at
+that point.
 
 | Step | 8 cores | 2 cores |
 |---|---|---|
 | `make lint`, `make elab` | passed in about 10 s | passed in about 10 s |
-| `make formal` | ended after 37 minutes, the hint-log proof past its 600 s limit | 4 of 8 proof files ended, the hint-log proof past its 600 s limit |
-| `make mutants` | not finished | not finished |
-| `make test` | 84 of 196 lines, `top_startup_8ph_0v7` past its 900 s limit | 6 of 196 lines |
-| `make coverage` | 7 of 27 testbenches built, 69 of 196 lines run | 1 of 27 testbenches built, 2 lines run |
+| `make formal` | ended after 37 minutes, the hint-log proof past its 600 s limit | ended after 51 minutes, the hint-log and hint-queue proofs past their 600 s limit |
+| `make mutants` | all 60 rows run, the equivalence proofs of the survivors not finished | 4 of 60 rows run |
+| `make test` | 95 of 196 lines, `top_startup_8ph_0v7` past its 900 s limit | 17 of 196 lines |
+| `make coverage` | 7 of 27 testbenches built, 80 of 196 lines run | 1 of 27 testbenches built, 9 lines run |
 
-The proof file that ended last had waited for a slot for most of that time,
-which led to the priority of the proofs in the pool. Under the same load the
-hint-log proof also passed its limit in a run of `make formal` alone. The
-start-up line with eight phases was not timed on a quiet machine, so it is not
-known whether it meets its limit there.
+In both runs the proof file that ended last had waited for a slot for most of
+that time, which led to the priority of the proofs in the pool. Under the same
+load the hint-log proof also passed its limit in a run of `make formal` alone.
+The start-up line with eight phases was not timed on a quiet machine, so it is
+not known whether it meets its limit there.
 
 The simulator, synthesis, layout and equivalence tools are named only in
 `tools/`, whose README gives their versions and the step each one runs.
