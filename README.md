@@ -212,7 +212,7 @@ the same time and while other jobs kept the load average of the machine
 between 30 and 100. Neither run had finished 58 minutes after its start, so
 no whole-run time is given for either, and both must be timed again on a
 machine with less load. The table below gives how far each run had come at
-that point.
+that point, and the result of the 8-core run's mutants, which ended later.
 
 | Step | 8 cores | 2 cores |
 |---|---|---|
