@@ -261,17 +261,22 @@ on a clean clone of this release.
 | Static accuracy, mean Vout minus the load-line setpoint over 200 us, 5 to 240 A, 10.8 to 13.2 V, load line on and off | within 0.5 mV | -0.011 to +0.034 mV | `make test` (`top_static_acc_*`) |
 | Current sharing above 50% load, +-10% DCR, +-3% sense gain, calibrated, BAL_KP 832 | within 3% of the mean | 2.49% at 120 A, 1.26% at 240 A | `make test` (`top_sharing_*`) |
 | Phase spread with the balance loop off, 8 phases, +-10% DCR (Block Specification, section 8.8) | within 12.63% at 120 A, 11.63% at 240 A | 10.62% at 120 A, 10.70% at 240 A | `make test` (`top_spread_nobal`) |
-| Hinted step 40 to 200 A at 1 A/ns, two phases, hint 60 us ahead | at most 30 mV | 20.3 mV and 16.4 mV (two seeds) | `make test` (`top_hint_step*`) |
+| Hinted step 40 to 200 A at 1 A/ns, two phases, hint 60 us ahead | at most 30 mV | 20.4 mV and 16.4 mV (two seeds) | `make test` (`top_hint_step*`) |
 | The same step without a hint | reported only | 47.2 mV | `make test` (`top_nohint_step`) |
-| Overload recovery, 15, 25 and 100 us in current limit at 1 MHz and 400 kHz, then 120 A, and the unhinted step on two phases held by their limits | at most 20 mV, no OV | 3.9 to 9.2 mV, no OV | `make test` (`top_ovl_recovery_*`, `top_overload_step`) |
-| Start-up from 0 V, 0.7 V and 0.9 V, 8 phases, 400 kHz and 1 MHz, skip on and off, 5 and 30 A per phase, 10.8 and 13.2 V | no more than 10 mV over the setpoint or pre-bias, no sink over 1 A above target in diode emulation, output within 10 mV of target after emulation is released, no overcurrent or cause in soft start, static accuracy | 48 of 48 starts pass at SS_STEP 32, worst overshoot 5.16 mV, Vout within 9.13 mV of target after the release, mean errors within 0.057 mV | `make test` (`top_startup_8ph_*`) |
+| Overload recovery, 15, 25 and 100 us in current limit at 1 MHz and 400 kHz, then 120 A, and the unhinted step on two phases held by their limits | at most 20 mV, no OV | 5.8 to 8.8 mV, no OV | `make test` (`top_ovl_recovery_*`, `top_overload_step`) |
+| Start-up from 0 V, 0.7 V and 0.9 V, 8 phases, 400 kHz and 1 MHz, skip on and off, 5 and 30 A per phase, 10.8 and 13.2 V, SS_STEP by the rule of the Block Specification, section 5.5, at most 32 | no more than 10 mV over the setpoint or pre-bias, no sink over 1 A above target in diode emulation, output within 10 mV of target after emulation is released, no overcurrent or cause in soft start, static accuracy | 48 of 48 starts pass, worst overshoot 5.16 mV, output at most 9.13 mV from target after the release, mean errors within 0.057 mV | `make test` (`top_startup_8ph_*`) |
 | The same start-up matrix with 1 and 2 phases | as above | 66 of 96 starts pass (see known issues) | `make test` (`top_startup_1ph_*`, `top_startup_2ph_*`) |
 | 8 phases, 1 MHz, 13.2 V, 5 A, skip mode, pre-biased at 0.7 V | at most 10 mV overshoot | 0.59 mV | `make test` (`top_lr4_8ph_1mhz_prebias`) |
 | Skip mode, phase added at 130 A on 4 phases at 400 kHz | sharing within 3% | 2.54% | `make test` (`top_skip_add_130a`) |
 | Two phases at 5 A each in skip mode | both fire | 239 pulses each, 0.12% apart | `make test` (`top_skip_two_400khz`) |
 | Step 40 to 200 A after a 240 to 120 A release, 400 kHz, load line off, both triggers on | no entry after the release, entry within 6 cycles of its sample | no entry, entry 3 cycles after the strobe | `make test` (`top_fp_step_400khz_ll0`) |
-| The same releases at 1 MHz, and with the load line on | as above | missed, see known issues | `make test` (`top_fp_release_*`, `top_fp_step_1mhz_ll0`) |
-| Bank change, every ordered bank pair, e held constant | duty of the change update within 1 LSB of the same update without the change | 0 LSB at the change, 1 LSB at the next update | `make test` (`comp`) |
+| The same releases at 400 kHz with the load line on at the recommended LL_K 7, and 240 to 120 A at 1 MHz | as above, every release overshoot printed | no entry and no OV after any of them (240 to 40 A at 400 kHz: 89.6 mV load line off, 61.6 to 63.0 mV over the load-line setpoint at LL_K 7) | `make test` (`top_fp_release_400khz_ll0_*`, `top_fp_release_400khz_ll1_k7_*`, `top_edge_c_1mhz`, `top_fp_step_*`) |
+| 240 to 40 A release at 1 MHz and 800 kHz | as above | missed: 53 level-trigger entries after an 83.4 mV overshoot, no OV (see known issues) | `make test` (`top_fp_release_1mhz_*`, `top_fp_release_800khz_ll1_k7`) |
+| Fast-path exit by FP_EXIT with the load line on, 1 MHz and 400 kHz (Design Review, RL1) | exit when e rises above FP_EXIT | entry 21.6 mV under the setpoint of the droop, exit after 2 updates | `make test` (`top_fp_exit_*`) |
+| Light load in skip mode, 0.5 A on two phases and 0.3 A on one | within 0.5 mV | +0.393 mV and +0.405 mV | `make test` (`top_light_skip_*`) |
+| Phase current ramp with the balance loop off, 120 A, 8 phases, 12 V | each period within 25% of I0 of the linear ramp | ramp out 5.3% (1 MHz) and 9.8% (400 kHz), ramp in 6.3% and 3.6% | `make test` (`top_ramp_nobal_1mhz`, `top_ramp_nobal_400khz`) |
+| Start at no load with the reset SKIP_MARGIN (Design Review, RL3) | soft start ends before SS_TIMEOUT | closed 103.5 to 122.5 us after RAIL_EN against 1638.4 us | `make test` (`top_ss_noload`) |
+| Bank change, every ordered bank pair, e held constant, and identical banks changed 0 to 10 updates after an error step (Design Review, RL2) | duty of the change update within 1 LSB of the same update without the change, and the same u sequence as with no change | 0 LSB at the change, 1 LSB at the next update, identical u sequences bit for bit | `make test` (`comp`) |
 | Sample to duty command | at most 20 cycles | 15 cycles | `make test` (`top_loop_fixed_*`) |
 | Compensator against its double-precision twin, 100,000 unsaturated updates | within 2 LSB | u 0.53 LSB of Q2.22, duty 0.50 LSB of Q0.16 | `make test` (`comp`) |
 | IMON strobe to the end of a pulse over the limit | at most 5 cycles, one truncation per over-limit strobe of the plant | 2 cycles, 7 of 7 on phase 7 | `make test` (`top_overload_*`, `top_imon_same_cycle`) |
@@ -457,6 +462,7 @@ also list weaknesses that no failing test line shows.
 | Formal proof of the pattern at full width | The enable pattern is proved at widths of 4 to 6 bits in CI (7 with `FORMAL_ALL=1`). A proof at 8 bits was stopped undecided after 35 minutes of induction on a loaded machine, so the full width is checked in simulation only (`formal_dpc_pattern` and the port assertion of every `dpc_*` line). |
 | Register without a reset in the cap unit | Synthesis takes 57 register bits as constants, among them `base_r[0]` of the class split, a datapath register with no reset that is always loaded with zero and is taken to power up with that value. The equivalence proof and the reset-from-X bench pass, but the RTL register was not given a reset or removed. |
 | Testbench clock | The regulator's bench had a race at time zero under Verilator (a falling clock edge before reset), now fixed. The DPC benches start their clocks the same way, and no such race has been seen in them, but they were not changed. |
+
 ## Release
 
 The regulator is at release 1.2. Every feature of the requirements is built.
