@@ -157,9 +157,9 @@ Both are SystemVerilog at one clock of 360 MHz in ASAP7.
 
 The test command is `make test`. CI runs `bash .ci/run`, which installs the
 distribution packages it needs, calls `make lint` and `make elab`, and then
-starts `make formal`, `make formal-controls`, `make mutants`, `make test` and
-`make coverage`
-together. Every step prints its log whole, with its exit code and wall time,
+runs `make formal` and `make formal-controls`, then `make mutants`,
+`make test` and `make coverage` together. Every step prints its log whole,
+with its exit code and wall time,
 when it ends, and CI fails if any step fails.
 
 Every line of the test list gives its seed, which the runner passes to the
@@ -195,48 +195,44 @@ failures. Both targets share the builds in `build/verilator`, and Verilator
 skips a build whose sources and options have not changed, so either target
 run after the other only reruns the tests.
 
-The four steps share one pool of run slots, one per core. Every simulator run,
-Verilator run and proof file takes a slot through `dv/with_slot.sh` while it
-runs, so the cores left idle by the tail of one step go to the others, and no
-run shares its core. The time limit of a run starts when it has its slot, and
-a waiting proof file takes the next free slot before any other run. The
-Verilator builds and the mutants' equivalence proofs run outside the pool.
+Every simulator run, Verilator run and proof file takes one of a pool of run
+slots, one per core, through `dv/with_slot.sh` while it runs. The formal
+proofs and their controls run first, alone, and then the test list, the
+mutants and the coverage runs share the slots, so that the cores left idle by
+the tail of one step go to the others. The time limit of a run starts when it
+has its slot. The Verilator builds and the mutants' equivalence proofs run
+outside the pool.
 
 Both test runners start the longest lines first, from the run times in
 `dv/tests/cases/times.txt`, and start a line without a figure before all
 others. The table is written by `dv/tests/times.py` from the results of
 `make test` and `make test-verilator`, each run on its own, because under
-`.ci/run` a line's time includes its wait for a slot. It should be written
-again after lines are added. The Verilator builds leave the code that runs once
-unoptimized, which shortens the build of each testbench and changes neither
-the runs nor their coverage data.
+`.ci/run` a line's time includes its wait for a slot. Its figures come from a
+partial run on a loaded machine, and 89 lines have none yet. The Verilator
+builds leave the code that runs once unoptimized, which shortens the build of
+each testbench and changes neither the runs nor their coverage data.
 
-Before the steps shared the cores, `.ci/run` ran them one after another and
-took about 43 minutes on this 8-core machine while other jobs shared it. The
-test list took 12.6 minutes, the mutants 5.9, the formal proofs 3.5 and the
-Verilator coverage runs 21.0, and lint and elab the rest.
+The release was timed in one run of `.ci/run` on a clean clone with an empty
+HOME on this 8-core machine, with no other job running, while all five steps
+still started together. It took 3,210 s (53.5 minutes), far past the half
+hour aimed at. The coverage step was the last to end and set that time.
 
-The run with the shared pool was started on a fresh clone with an empty HOME,
-once on all 8 cores and once held to two cores with `taskset -c 0,1`, both at
-the same time and while other jobs kept the load average of the machine
-between 30 and 100. Neither run had finished 58 minutes after its start, so
-no whole-run time is given for either, and both must be timed again on a
-machine with less load. The table below gives how far each run had come at
-that point, and the result of the 8-core run's mutants, which ended later.
-
-| Step | 8 cores | 2 cores |
+| Step | Wall time in that run | Result |
 |---|---|---|
-| `make lint`, `make elab` | passed in about 10 s | passed in about 10 s |
-| `make formal` | ended after 37 minutes, the hint-log proof past its 600 s limit | ended after 51 minutes, the hint-log and hint-queue proofs past their 600 s limit |
-| `make mutants` | passed after 65 minutes, 44 killed, 15 proved equivalent, 1 waived | 2 of 60 rows run |
-| `make test` | 95 of 196 lines, `top_startup_8ph_0v7` past its 900 s limit | 17 of 196 lines |
-| `make coverage` | 7 of 27 testbenches built, 80 of 196 lines run | 1 of 27 testbenches built, 9 lines run |
+| `make lint`, `make elab` | about 15 s | passed |
+| `make formal` | 609 s | failed: both event-log proofs passed their 600 s limit |
+| `make formal-controls` | 474 s | passed, 9 of 9 |
+| `make mutants` | 1,469 s | passed, 44 killed, 15 proved equivalent, 1 waived |
+| `make test` | 2,493 s | passed, 205 lines, 26 known issues |
+| `make coverage` | 3,196 s | passed |
 
-In both runs the proof file that ended last had waited for a slot for most of
-that time, which led to the priority of the proofs in the pool. Under the same
-load the hint-log proof also passed its limit in a run of `make formal` alone.
-The start-up line with eight phases was not timed on a quiet machine, so it is
-not known whether it meets its limit there.
+The event-log proofs were slowed past their limit by the Verilator builds
+and the equivalence proofs that run outside the pool, so the formal steps now
+run first and alone. `make formal` alone then took 346 s on the same tree and
+passed 19 of 19, the event-log proofs in 333 s. The whole run in the present
+order, with the proofs first, was not timed, and neither was a run on two
+cores. Before the steps shared the cores, the release 1.1 run took about 43
+minutes, one step after another, on this machine while other jobs shared it.
 
 The simulator, synthesis, layout and equivalence tools are named only in
 `tools/`, whose README gives their versions and the step each one runs.
@@ -449,6 +445,7 @@ also list weaknesses that no failing test line shows.
 | Gate-level tests check the ports only | Under GATE_LEVEL the checker, the cover points and the latency and compensator comparisons are left out, so the netlist runs check Vout, settling, the status and telemetry reads and the fault causes. |
 | Mutant M10 waived | Its equivalence proof ran past its time limit on a loaded machine since the short-pulse carry joined the DPWM channel, so it is waived with that reason (`dv/mutants/waivers.txt`). |
 | Soft-start timeout at the top level | No top-level test reaches SS_TIMEOUT. The compensator and protection benches and the formal proof of the causes cover it. |
+| CI time | One run of `.ci/run` on 8 cores took 53.5 minutes against the 30 minutes aimed at, and the coverage step alone set that time. The test list now runs 231 lines in the simulator and again in Verilator, and the Verilator builds of the two top-level testbenches took about 15 and 5 minutes on a loaded machine. A run on two cores was not timed. It is expected to take well over an hour and may not fit in the two hours that CI allows. |
 | Branches not reached | 13 branches of the regulator's RTL are never hit and are not excluded, among them the saturation of the 32-bit phase timers after 11.9 s. In the DPC the saturation branches of two counters that only the assertions of the throttle read are not reached. The one coverage point that Verilator gives the reciprocal table of the class split is never counted, because the count goes to another counter, so it is excluded with that reason (`dv/coverage/exclusions_dpc.txt`). Classes of one cluster are split in `dpc_split` and the random tests. Runs of known issues are left out of the coverage data. |
 
 ### DPC
