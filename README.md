@@ -159,8 +159,8 @@ The test command is `make test`. CI runs `bash .ci/run`, which installs the
 distribution packages it needs, calls `make lint` and `make elab`, and then
 runs `make formal` and `make formal-controls`, then `make mutants`,
 `make test` and `make coverage` together. Every step prints its log whole,
-with its exit code and wall time,
-when it ends, and CI fails if any step fails.
+with its exit code and wall time, when it ends, and CI fails if any step
+fails.
 
 Every line of the test list gives its seed, which the runner passes to the
 simulator and, as `+SEED`, to the testbench. The seed drives the testbench's
