@@ -278,8 +278,8 @@ on a clean clone of this release.
 | IMON strobe to the end of a pulse over the limit | at most 5 cycles, one truncation per over-limit strobe of the plant | 2 cycles, 7 of 7 on phase 7 | `make test` (`top_overload_*`, `top_imon_same_cycle`) |
 | Divider, exhaustive at 10 bits and 200,000 random full-width operands | q x d + r = a, r < d | no error | `make test` (`div_srt4`) |
 | Deliberate one-line faults of the regulator units (M01 to M30, test bugs applied to copies) | each caught by its test or proved equivalent, at most two waived | 22 caught, 7 proved equivalent, 1 waived (M10) | `make mutants` |
-| Line coverage of the regulator's RTL after exclusions, whole test list | at least 90% | 99.6% (2616 of 2626) | `make coverage` |
-| Branch coverage of the regulator's RTL after exclusions | at least 90% | 98.9% (1141 of 1154) | `make coverage` |
+| Line coverage of the regulator's RTL after exclusions, whole test list | at least 90% | 99.6% (2770 of 2780) | `make coverage` |
+| Branch coverage of the regulator's RTL after exclusions | at least 90% | 98.8% (1198 of 1212) | `make coverage` |
 | Cover points of the test plan | every one hit | 76 of 76 | `make coverage` |
 | Synthesis at 2.78 ns, ASAP7 slow corner, by the tool's layout estimate | no negative slack | +7 ps, 84,917 cells, 15,429 registers, 12,189 um2 | `make synth` |
 
@@ -446,7 +446,7 @@ also list weaknesses that no failing test line shows.
 | Mutant M10 waived | Its equivalence proof ran past its time limit on a loaded machine since the short-pulse carry joined the DPWM channel, so it is waived with that reason (`dv/mutants/waivers.txt`). |
 | Soft-start timeout at the top level | No top-level test reaches SS_TIMEOUT. The compensator and protection benches and the formal proof of the causes cover it. |
 | CI time | One run of `.ci/run` on 8 cores took 53.5 minutes against the 30 minutes aimed at, and the coverage step alone set that time. The test list now runs 231 lines in the simulator and again in Verilator, and the Verilator builds of the two top-level testbenches took about 15 and 5 minutes on a loaded machine. A run on two cores was not timed. It is expected to take well over an hour and may not fit in the two hours that CI allows. |
-| Branches not reached | 13 branches of the regulator's RTL are never hit and are not excluded, among them the saturation of the 32-bit phase timers after 11.9 s. In the DPC the saturation branches of two counters that only the assertions of the throttle read are not reached. The one coverage point that Verilator gives the reciprocal table of the class split is never counted, because the count goes to another counter, so it is excluded with that reason (`dv/coverage/exclusions_dpc.txt`). Classes of one cluster are split in `dpc_split` and the random tests. Runs of known issues are left out of the coverage data. |
+| Branches not reached | 14 branches of the regulator's RTL are never hit and are not excluded, among them the saturation of the 32-bit phase timers after 11.9 s. In the DPC the saturation branches of two counters that only the assertions of the throttle read are not reached. The one coverage point that Verilator gives the reciprocal table of the class split is never counted, because the count goes to another counter, so it is excluded with that reason (`dv/coverage/exclusions_dpc.txt`). Classes of one cluster are split in `dpc_split` and the random tests. Runs of known issues are left out of the coverage data. |
 
 ### DPC
 
