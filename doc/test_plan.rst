@@ -855,45 +855,46 @@ Unreachable               Divider state recovery, full-case   No input of the bl
 -----------
 
 The figures below were measured by ``make coverage`` with the exclusions
-applied, on the release 1.1 RTL. Lines and branches are counted once per source
+applied, on the release 1.2 RTL. Lines and branches are counted once per source
 position.
 
 ==============================  ==============  =======
 Figure                          Hit             Share
 ==============================  ==============  =======
-Lines                           2616 of 2626    99.6%
-Branches                        1141 of 1154    98.9%
+Lines                           2770 of 2780    99.6%
+Branches                        1198 of 1212    98.8%
 Cover points                    76 of 76        100.0%
 ==============================  ==============  =======
 
 Of Verilator's own line and branch points in ``rtl/``, both blocks
-included, 1848 of 1883 (98.1%) were hit before exclusions. With the builds
-made from scratch, ``make coverage`` took 21 minutes on 8 cores shared with
-other jobs. The runs of the
+included, 1848 of 1883 (98.1%) were hit before exclusions on the release
+1.1 RTL, and that count was not taken again. The runs of the
 tests listed as known issues in the README fail, so their data is left out
 of the figures above.
 
 8.6 Branches Not Reached
 ------------------------
 
-The 13 branches below are not hit by the test list and are not excluded.
+The 14 branches below are not hit by the test list and are not excluded.
 Except for the timer, no test was found to reach them, and whether each can
 be reached was not examined one by one.
 
 ==============================  ================================================
 File and line                   Branch
 ==============================  ================================================
-``mrm_comp.sv`` 230             Saturation of the error sum at its limit
-``mrm_comp.sv`` 288             SS_STEP of zero taken as one
-``mrm_comp_start.sv`` 57, 59    Clamp of the preset error above E_MAX and below
+``mrm_comp.sv`` 256             Saturation of the error sum at its limit
+``mrm_comp.sv`` 314             SS_STEP of zero taken as one
+``mrm_comp_start.sv`` 60, 62    Clamp of the preset error above E_MAX and below
                                 E_MIN
-``mrm_comp_start.sv`` 114       SS_STEP of zero taken as one in the ramp
-``mrm_comp_start.sv`` 272       Clamp of the starting target at E_MAX
-``mrm_comp_start.sv`` 307       tstep of zero taken as one
-``mrm_dpwm.sv`` 425, 427        Saturation of the slot bias accumulator
+``mrm_comp_start.sv`` 118       SS_STEP of zero taken as one in the ramp
+``mrm_comp_start.sv`` 276       Clamp of the starting target at E_MAX
+``mrm_comp_start.sv`` 311       tstep of zero taken as one
+``mrm_comp_start.sv`` 360       Clamp of the sharing quotient of the output-rule
+                                margin at its largest value
+``mrm_dpwm.sv`` 604, 606        Saturation of the slot bias accumulator
 ``mrm_phase_ctrl.sv`` 55        Saturation of a 32-bit tick timer, after 2^32
                                 ticks (11.9 s), far beyond any test
-``mrm_pkg.sv`` 250              Reciprocal table entry of one phase
+``mrm_pkg.sv`` 251              Reciprocal table entry of one phase
 ``mrm_protect.sv`` 226          OV threshold clamped to its ceiling
-``mrm_regfile_cfg.sv`` 218      Decode of the OC limit block in the write path
+``mrm_regfile_cfg.sv`` 226      Decode of the OC limit block in the write path
 ==============================  ================================================
