@@ -437,6 +437,7 @@ also list weaknesses that no failing test line shows.
 |---|---|
 | Start-up with one and two phases | The start-up matrix programs SS_STEP by the rule of the Block Specification, section 5.5, capped at 32 (Test Plan, section 7.1). 30 of the 96 one- and two-phase starts miss a limit (release 1.1: 23), and every eight-phase start passes. At 1 MHz and 30 A one phase from 0 V reaches 62.3 to 63.2 A, past the 60 A limit of the test, and with skipping on the overcurrent cause stops the rail. One phase at 400 kHz settles slowly, five starts from 0 V do not settle by 1 ms, and mean errors reach -6.76 mV and +1.92 mV in the 200 us window. With skipping off at 400 kHz the output is up to 13.3 mV from its target after diode emulation is released (`top_startup_1ph_*`, `top_startup_2ph_*`). The skip-mode bias of release 1.1 is gone: `top_light_skip_1` and `top_light_skip_2` pass. |
 | Start-up at the reset SS_STEP | The closed ramp ends with the output at most B = max(16 x tstep, 1024) below its target (Block Specification, section 5.5), and B grows past 8 mV above an SS_STEP of about 43. At the reset SS_STEP of 64 (B 11.75 mV) every eight-phase start with skipping off released diode emulation with the output 11.1 to 26.9 mV from its target, past the 10 mV of the start-up test, where the same starts at 32 pass. The start-up matrix therefore caps SS_STEP at 32 (Test Plan, section 7.1). An end band that does not grow with the step was tried (4 mV) and made one- and two-phase release overshoot worse, and was not adopted. |
+| Start-up coefficients and release preset | The Block Specification names no recommended coefficient bank for a phase count and frequency, so every start loads the bank that the design routine of the C model gives for its phase count, period and Vin (Test Plan, section 7.1). The second preset at the end of the closed ramp does step the duty (2 phases, 0.7 V, 5 A, 10.8 V: D 4301 to 4443, 10.55 mV over target after the release against 7.49 mV without it), but without it a 0.9 V pre-bias start falls to undervoltage, and no condition that tells the two cases apart was found, so the preset is unchanged (Block Specification, section 5.5). |
 | Light-load hold of the output rule | After a step down to a light load in skip mode the output rule holds the output about its margin plus half a pulse above its target until the integrator has wound down, which takes milliseconds at 0.3 A on one phase. `top_light_skip_1` (0.5 A on two phases) and `top_light_skip_2` (0.3 A on one phase) measure +0.39 mV and +0.41 mV over their window, inside 0.5 mV but close to it. A faster wind-down of the integrator while the rule skips is not built (Block Specification, section 5.5.2). |
 | Fast path after a load release | Short on-counts are now carried in forced conduction, so the duty reaches zero and no 240 to 120 A release enters the fast path, and every 400 kHz release line with the load line off or at the recommended LL_K passes (`top_edge_c_1mhz`, `top_fp_step_1mhz_ll0`, `top_fp_release_400khz_ll0_*`, `top_fp_release_400khz_ll1_k7_*`). At 1 MHz and 800 kHz the 240 to 40 A release still rings. At 1 MHz with the load line off the output overshoots 83.4 mV, the integrator winds down while the duty stays between its limits, the phase current falls to -26.8 A against the 40 A load, the output comes back 20.5 mV low 11.9 us after the edge, and the level trigger enters 53 times, because each FP_MAX_ON pulse starts the ring again. The step that follows then enters 6 to 24 samples late on the level trigger (`top_fp_release_1mhz_*`, `top_fp_release_800khz_ll1_k7`). With the load line on and LL_K 0, below the smallest filter time constant, the 400 kHz 240 to 40 A release enters 50 times (`top_fp_release_400khz_ll1_*`). No OV trips, with OV_TH at its reset value. A fix would have to damp the compensator's response to the largest releases and is not built. |
 | Balance edge lines outside the revised range | Section 8.7 of the Block Specification now ends BAL_KP at 832, from the derived gain margin. `top_edge_b_*`, `top_edge_c_*` and `top_edge_e_*` still run BAL_KP 1024 as probes beyond that range. Their trim-variation check (BAL_LIM / sqrt(2) rms over 40 updates at 400 kHz) is weak and cannot tell noise from oscillation at BAL_LIM 32. |
