@@ -1151,7 +1151,8 @@ RAMP_OUT     Weight falls by one at each of its own period starts. At 0 the phas
              wants the rank again turns it back to RAMP_IN from its present weight
 OFF_WAIT     Enable low. Goes to OFF once synchronized ready has been seen low and OFF_MIN
              ticks have passed since the enable fell. Ready still high STUCK_TIMEOUT ticks
-             after the enable fell reports ready stuck
+             after the enable fell reports ready stuck, and again each time the phase
+             becomes usable while ready is still high
 ===========  =================================================================================
 
 A rank that stops being wanted in WAKING drops its enable and goes to
@@ -1164,7 +1165,10 @@ drops its enable at once and goes to OFF_WAIT, except that a phase held LOW by
 the overvoltage response (``i_force_low``) keeps its enable until that ends.
 Synchronized ready that falls while a phase is switching reports ready lost.
 The wake latency of a phase is the reset value WAKE_DEFAULT until its first
-measurement. Each report is a one-cycle pulse to protection.
+measurement. Each report is a one-cycle pulse to protection. A ready-stuck
+report that follows a clear is made in the first cycle in which the phase is
+usable again, so the cause latches again while the stage keeps ready high and
+the phase stays out of the usable set apart from those few cycles.
 
 ``o_phases_ready`` is high when N is not zero and every wanted rank is ON.
 ``o_rank_on_full[r]`` is high when the phase of rank r is ON.
