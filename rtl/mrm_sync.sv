@@ -14,7 +14,9 @@ module mrm_sync #(
 
   logic [STAGES-1:0][WIDTH-1:0] stage_r;
 
-  // Cells of the chain are kept together and excluded from timing by the SDC
+  // Only the path from the asynchronous port into the first stage is cut in
+  // the constraints. The paths between stages are timed at the full period,
+  // and no placement rule keeps the stages together.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage_r <= '0;
