@@ -1150,9 +1150,9 @@ RAMP_OUT     Weight falls by one at each of its own period starts. At 0 the phas
              ends, then drops the enable and goes to OFF_WAIT. An add or pre-activation that
              wants the rank again turns it back to RAMP_IN from its present weight
 OFF_WAIT     Enable low. Goes to OFF once synchronized ready has been seen low and OFF_MIN
-             ticks have passed since the enable fell. Ready still high STUCK_TIMEOUT ticks
-             after the enable fell reports ready stuck, and again each time the phase
-             becomes usable while ready is still high
+             ticks have passed since the enable fell. Reports ready stuck in every cycle
+             from STUCK_TIMEOUT ticks after the enable fell until synchronized ready is
+             seen low
 ===========  =================================================================================
 
 A rank that stops being wanted in WAKING drops its enable and goes to
@@ -1165,10 +1165,17 @@ drops its enable at once and goes to OFF_WAIT, except that a phase held LOW by
 the overvoltage response (``i_force_low``) keeps its enable until that ends.
 Synchronized ready that falls while a phase is switching reports ready lost.
 The wake latency of a phase is the reset value WAKE_DEFAULT until its first
-measurement. Each report is a one-cycle pulse to protection. A ready-stuck
-report that follows a clear is made in the first cycle in which the phase is
-usable again, so the cause latches again while the stage keeps ready high and
-the phase stays out of the usable set apart from those few cycles.
+measurement. Each report is a one-cycle pulse to protection, except ready
+stuck, which is held while its condition lasts. A write that clears
+READY_STUCK while the stage keeps ready high therefore meets a report in the
+same cycle and the cause stays set (section 11.3), so the phase never returns
+to the usable set and the ranks of the other phases do not change. The
+interrupt of a held cause stays high until software clears its enable in
+IRQ_EN. The report ends in the cycle in which synchronized ready is first seen
+low. A STUCK_TIMEOUT of zero reports as soon as the enable has fallen, so
+STUCK_TIMEOUT must be set above the time the stage takes to lower ready after
+its enable falls, synchronizer included. A phase in OFF already has its enable
+low, and stays in OFF when it becomes unusable or the rail stops.
 
 ``o_phases_ready`` is high when N is not zero and every wanted rank is ON.
 ``o_rank_on_full[r]`` is high when the phase of rank r is ON.
