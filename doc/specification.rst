@@ -1166,16 +1166,19 @@ the overvoltage response (``i_force_low``) keeps its enable until that ends.
 Synchronized ready that falls while a phase is switching reports ready lost.
 The wake latency of a phase is the reset value WAKE_DEFAULT until its first
 measurement. Each report is a one-cycle pulse to protection, except ready
-stuck, which is held while its condition lasts. A write that clears
-READY_STUCK while the stage keeps ready high therefore meets a report in the
-same cycle and the cause stays set (section 11.3), so the phase never returns
-to the usable set and the ranks of the other phases do not change. The
-interrupt of a held cause stays high until software clears its enable in
-IRQ_EN. The report ends in the cycle in which synchronized ready is first seen
-low. A STUCK_TIMEOUT of zero reports as soon as the enable has fallen, so
-STUCK_TIMEOUT must be set above the time the stage takes to lower ready after
-its enable falls, synchronizer included. A phase in OFF already has its enable
-low, and stays in OFF when it becomes unusable or the rail stops.
+stuck, which is held while its condition lasts. READY_STUCK is then set again
+in every cycle, so a write that clears it has no effect while the stage keeps
+ready high (section 11.3), as with STAGE_FAULT while its fault line is high.
+The phase stays out of the usable set for that time, and the ranks of the
+other phases do not change. The report is last made in the first cycle in
+which synchronized ready is low. A clear that takes effect in that cycle or
+earlier leaves the cause set, and a later one clears it. The tick count since
+the enable fell saturates, and it is compared with the present value of
+STUCK_TIMEOUT in every cycle. A STUCK_TIMEOUT of zero reports as soon as the
+enable has fallen, so STUCK_TIMEOUT must be set above the time the stage takes
+to lower ready after its enable falls, synchronizer included. When a phase
+becomes unusable or the rail stops, a phase in OFF stays in OFF, and a phase in
+OFF_WAIT stays there with its tick count and its record of ready seen low.
 
 ``o_phases_ready`` is high when N is not zero and every wanted rank is ON.
 ``o_rank_on_full[r]`` is high when the phase of rank r is ON.
