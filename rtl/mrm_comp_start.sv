@@ -494,12 +494,12 @@ module mrm_comp_start
     case (state_r)
       LOOP_OFF: state_nxt = LOOP_WAIT;
       LOOP_WAIT, LOOP_SS: begin
-        if (update_done && (mode_r == LOOP_SS)) begin
+        if (update_done && !stopped && (mode_r == LOOP_SS)) begin
           state_nxt = handover_r ? LOOP_SS_CLOSED : LOOP_SS;
         end
       end
       LOOP_SS_CLOSED: begin
-        if (update_done && (mode_r == LOOP_SS_CLOSED) && last_r) begin
+        if (update_done && !stopped && (mode_r == LOOP_SS_CLOSED) && last_r) begin
           state_nxt = LOOP_CLOSED;
         end
       end
@@ -572,6 +572,10 @@ module mrm_comp_start
   assert property ($rose(in_open) |-> $past(in_wait));
   a_wait_from_off :
   assert property ($rose(in_wait) |-> $past(state_r == LOOP_OFF));
+  a_stop_holds_state :
+  assert property (update_done && stopped && i_rail_run && (state_r != LOOP_OFF) |=> $stable(
+      state_r
+  ));
   a_skip_in_soft_start :
   assert property (o_ss_skip |-> (in_open || in_ramp || in_closed));
   a_skip_at_update :
@@ -590,7 +594,8 @@ module mrm_comp_start
   a_window_sum :
   assert property (win_sum_r == window_total);
   a_window_empty_open :
-  assert property ((state_r inside {LOOP_WAIT, LOOP_SS}) && !i_busy |-> (win_sum_r == '0));
+  assert property ((state_r inside {LOOP_WAIT, LOOP_SS}) && !i_busy && !clear_pending_r |->
+      (win_sum_r == '0));
   a_window_cleared_off :
   assert property (clear_now |=> (win_sum_r == '0));
   a_pulse_term_off :
