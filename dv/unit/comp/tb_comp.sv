@@ -1559,6 +1559,205 @@ module tb_comp;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Rail stop while an update is in flight, then a restart
+  // ---------------------------------------------------------------------------
+  // The rail stops in the accept cycle of an update or in one of the cycles
+  // after it, while the update is under way, and runs again 1 or 6 cycles
+  // later. The loop must then wait in WAIT for a sample that meets its rule,
+  // and that sample must start the open ramp from zero.
+  localparam int STOP_OFFSETS = SAMPLE_SPACING;
+  localparam int STOP_OPEN_UPDATES = 2;
+  localparam int STOP_CLOSED_UPDATES = 18;
+  localparam int STOP_HOLD_AT = 40;
+  localparam int STOP_START_AT = 70;
+  localparam int STOP_LIMIT = STOP_START_AT + DUTY_LATENCY + SETTLE;
+  localparam int STOP_OFF_CYCLES[2] = '{1, 6};
+
+  typedef enum int {
+    STOP_IN_OPEN,
+    STOP_IN_HANDOVER,
+    STOP_IN_CLOSED
+  } stop_origin_e;
+
+  int     stop_runs;
+  int     stop_runs_failed;
+  longint stop_ramp_step;
+
+  // One cycle with an optional sample, the filtered error at the raw value
+  task automatic stop_tick(bit sample, int raw);
+    step();
+    check_outputs();
+    idle_inputs();
+    if (sample) begin
+      err_valid = 1'b1;
+      err_raw   = verr_t'(raw);
+      err_filt  = verrf_t'(raw * 64);
+    end
+    end_cycle();
+  endtask
+
+  // Rail off, no droop, a designed bank, valid FF and RV, then the rail runs
+  task automatic stop_prepare();
+    for (int n = 0; n < 48; n++) begin
+      step();
+      check_outputs();
+      idle_inputs();
+      rail_run = 1'b0;
+      if (n == 30) begin
+        cfg.ll_en  = 1'b0;
+        cfg.ll_k   = '0;
+        itot_valid = 1'b1;
+        itot       = '0;
+      end
+      if (n == 40) begin
+        cfg.duty_min    = 16'd0;
+        cfg.duty_max    = 16'hFFFF;
+        cfg.ss_step     = 16'(range(1000, 8000));
+        cfg.ss_timeout  = 16'd0;
+        cfg.fp_entry    = 16'hFFFF;
+        cfg.fp_slope    = 16'hFFFF;
+        cfg.slope_en    = 1'b0;
+        cfg.vref        = RST_VREF;
+        cfg.skip_en     = 1'b0;
+        cfg.skip_margin = RST_SKIP_MARGIN;
+        cfg.coef_shadow = designed[$urandom_range(7)];
+        trunc_percent   = 0;
+        trunc_hold      = 1'b0;
+        send_cfg();
+      end
+      if (n == 42) begin
+        send_rv(1'b1);
+        coef_commit      = 1'b1;
+        coef_commit_bank = bank;
+        ff_valid         = 1'b1;
+        ff               = ff_t'(range(600000, 1600000));
+        ff_stale         = 1'b0;
+        phases_ready     = 1'b1;
+      end
+      if (n == 47) rail_run = 1'b1;
+      end_cycle();
+    end
+    next_sample = cycle + 30;
+  endtask
+
+  // First open-ramp duty, D = min((FF x r + 2^23) >> 24, DUTY_MAX) at r = SS_STEP
+  function automatic longint first_ramp_duty();
+    longint r = (cfg.ss_step == '0) ? 1 : longint'(cfg.ss_step);
+    longint d = (longint'(ff) * r + (64'sd1 <<< 23)) >>> 24;
+    return (d > longint'(cfg.duty_max)) ? longint'(cfg.duty_max) : d;
+  endfunction
+
+  task automatic stop_run(stop_origin_e origin, int offset, int off_cycles);
+    int          updates;
+    int          raw;
+    bit          started;
+    loop_state_e state_expected;
+    bit          handover;
+    string       what;
+    longint      failed_before = failed;
+
+    what = $sformatf(
+        "rail stop %0d cycles after the accept, %s, off %0d cycles",
+        offset,
+        origin.name(),
+        off_cycles
+    );
+    stop_prepare();
+
+    // Updates ahead of the one that the stop hits. The closed loop fills its
+    // window with small errors.
+    updates = (origin == STOP_IN_CLOSED) ? STOP_CLOSED_UPDATES : STOP_OPEN_UPDATES;
+    for (int n = 0; n < updates || cycle < next_sample - 1;) begin
+      if (cycle + 1 >= next_sample && n < updates) begin
+        if (origin == STOP_IN_CLOSED) raw = (n == 0) ? 0 : -range(1, 4);
+        else raw = -512;
+        stop_tick(1'b1, raw);
+        next_sample = cycle + 24 + longint'(range(0, 6));
+        n++;
+      end else begin
+        stop_tick(1'b0, 0);
+      end
+    end
+    state_expected = (origin == STOP_IN_CLOSED) ? LOOP_CLOSED : LOOP_SS;
+    check($sformatf("%s: state before the stop", what), mrm_ref_comp_get("state"),
+          longint'(state_expected));
+
+    // The update that the stop hits is accepted in cycle 0 of this loop
+    case (origin)
+      STOP_IN_OPEN:     raw = -512;
+      STOP_IN_HANDOVER: raw = -range(20, 400);
+      default:          raw = -range(1, 4);
+    endcase
+    started = 1'b0;
+    for (int n = 0; n <= STOP_LIMIT; n++) begin
+      step();
+      check_outputs();
+
+      // WAIT from the cycle after the restart until the duty of the first
+      // update that meets the WAIT rule, SS_OPEN with that duty
+      if (n > STOP_START_AT && duty_valid && !started) begin
+        started = 1'b1;
+        check($sformatf("%s: first update after the restart leaves WAIT", what),
+              longint'(loop_state), longint'(LOOP_SS));
+        check($sformatf("%s: first update after the restart gives the first ramp step", what),
+              longint'(duty), stop_ramp_step);
+      end else if (n > offset + off_cycles && !started) begin
+        check($sformatf("%s: WAIT after the restart", what), longint'(loop_state),
+              longint'(LOOP_WAIT));
+      end
+
+      idle_inputs();
+      rail_run = !(n >= offset && n < offset + off_cycles);
+      if (n == 0) begin
+        err_valid = 1'b1;
+        err_raw   = verr_t'(raw);
+        err_filt  = verrf_t'(raw * 64);
+      end
+
+      // One sample with the phases not ready, then one that meets the rule
+      if (n == STOP_HOLD_AT - 2) phases_ready = 1'b0;
+      if (n == STOP_HOLD_AT || n == STOP_START_AT) begin
+        err_valid = 1'b1;
+        err_raw   = -10'sd512;
+        err_filt  = -16'sd32768;
+      end
+      if (n == STOP_HOLD_AT + 2) phases_ready = 1'b1;
+      if (n == STOP_START_AT) stop_ramp_step = first_ramp_duty();
+      end_cycle();
+
+      if (n == 0 && origin == STOP_IN_HANDOVER) begin
+        handover = mrm_ref_comp_get("handover") != 0;
+        check_true($sformatf("%s: the update is the hand-over update", what), handover);
+      end
+      if (n == STOP_START_AT) begin
+        check($sformatf("%s: model duty of the first update after the restart", what),
+              mrm_ref_comp_get("duty"), stop_ramp_step);
+      end
+    end
+    check_true($sformatf("%s: duty of the first update after the restart seen", what), started);
+    next_sample = cycle + 30;
+    stop_runs++;
+    if (failed > failed_before) begin
+      stop_runs_failed++;
+      $display("%s: %0d checks failed", what, failed - failed_before);
+    end
+  endtask
+
+  task automatic stop_in_flight();
+    stop_runs        = 0;
+    stop_runs_failed = 0;
+    for (int origin = STOP_IN_OPEN; origin <= STOP_IN_CLOSED; origin++) begin
+      foreach (STOP_OFF_CYCLES[k]) begin
+        for (int offset = 0; offset < STOP_OFFSETS; offset++) begin
+          stop_run(stop_origin_e'(origin), offset, STOP_OFF_CYCLES[k]);
+        end
+      end
+    end
+    $display("rail stops in flight: %0d runs, stops 0 to %0d cycles after the accept, %0d failed",
+             stop_runs, STOP_OFFSETS - 1, stop_runs_failed);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -1680,6 +1879,7 @@ module tb_comp;
     identical_banks();
     low_hold();
     droop_filter();
+    stop_in_flight();
 
     repeat (SETTLE + 2) begin
       step();
