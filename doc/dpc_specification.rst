@@ -133,10 +133,10 @@ A stale counter per sensor counts consecutive cycles whose registered valid
 bit is low, saturating at 65,535, and is cleared by a valid cycle. The sensor
 is stale in every cycle in which the counter is at or above STALE_CFG.TIMEOUT
 (a timeout of 0 turns stale detection off), so it stops being stale in the
-cycle after a registered valid bit is high. The rise of a sensor's stale flag
-latches its SNS_STALE cause. Only enabled sensors count. The counter is held
-at 0 while the sensor or the droop path is disabled, and a disabled sensor is
-never stale.
+cycle after a registered valid bit is high. The sensor's SNS_STALE cause
+latches at the edge that ends the first stale cycle. Only enabled sensors
+count. The counter is held at 0 while the sensor or the droop path is
+disabled, and a disabled sensor is never stale.
 
 4.3 Cluster severity
 --------------------
@@ -163,13 +163,18 @@ cluster offset).
 4.5 Sensor statistics
 ---------------------
 
-Per enabled sensor, every valid sample updates the lowest corrected code
-(``raw + OFFSET``, s10, with the OFFSET of the cycle in which the registered
-sample is compared) and, when its severity is 2 or 3 while ``sev_hold`` is 0
-or 1, increments a saturating 16-bit event count. A valid sample at severity 3 of any enabled sensor latches
-the SEV3 cause. Reading SNS_STAT[s] returns both values and, at the edge of the
-read, sets the lowest code to 511 (no sample yet) and the count to 0; a
-sample in the same cycle is counted after the clear.
+Per enabled sensor, while the droop path is enabled, every valid sample
+updates the lowest corrected code (``raw + OFFSET``, s10, with the OFFSET of
+the cycle in which the registered sample is compared) and, when its severity
+is 2 or 3 while ``sev_hold`` is 0 or 1, increments a saturating 16-bit event
+count. A valid sample of an enabled sensor at severity 3 while the droop path
+is enabled latches the SEV3 cause. While the droop path is disabled both
+values hold, and a read still clears them. To keep the statistics without
+throttling, CTRL.DROOP_EN is set with SEV_LEVEL1 to SEV_LEVEL3 at 0.
+
+Reading SNS_STAT[s] returns both values and, at the edge of the read, sets the
+lowest code to 511 (no sample yet) and the count to 0; a sample in the same
+cycle is counted after the clear.
 
 5 Telemetry
 ===========
@@ -361,8 +366,8 @@ In ON, the target level of cluster c is the largest of its droop level
 (section 4.3), its cap level (section 6.6), ALERT_LEVEL while the synchronized
 alert is high and CTRL.ALERT_EN is set, and CLUSTER[c].FLOOR. In DRAIN it is
 the droop level, and in OFF it is 0. The alert input passes a two-stage
-synchronizer, and its rise after the synchronizer latches the ALERT cause
-whatever CTRL.ALERT_EN.
+synchronizer. At each rise, the ALERT cause latches at the edge that ends the
+first cycle in which the synchronized alert is high, whatever CTRL.ALERT_EN.
 
 7.3 Attack, hold and release
 ----------------------------
@@ -417,6 +422,7 @@ Cause             Bit    Latched when
 ================  =====  ======================================================
 SNS_STALE[s]      0-7    Sensor s becomes stale (section 4.2)
 SEV3              8      A valid sample of an enabled sensor at severity 3
+                         while the droop path is enabled (section 4.5)
 TLM_STALE         9      Telemetry becomes stale (section 5.3)
 OVERRUN           10     A strobe overwrites the holding register (section 5.2)
 PL1               11     A strobe update commits a PL1 demand above 0
