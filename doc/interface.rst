@@ -62,8 +62,9 @@ driven.
 
 The block has one clock domain, so a reset always resets the whole block.
 Every register of the block is reset on the first clock edge at which
-``i_rst_n`` is low. The internal reset is released two cycles after
-``i_rst_n`` is first sampled high.
+``i_rst_n`` is low. Edge t is the rising clock edge that ends cycle t. If
+``i_rst_n`` is first sampled high at edge r, the internal reset is released
+in cycle r + 2.
 
 While the block is in reset, and in every cycle in which ``i_rst_n`` is low,
 the behaviour at the ports is the following.
@@ -76,10 +77,10 @@ the behaviour at the ports is the following.
 * ``o_irq`` is low from the first edge at which ``i_rst_n`` is low.
 
 The registers take their reset values, and the telemetry registers read zero
-(FF and SHARE included) until the units write them. The time base restarts from zero, the
-hint table and the event log are empty, every cause is clear and RAIL_EN is
-clear. An AXI request that is valid in the first cycle after the internal
-reset is released is accepted in that cycle.
+(FF and SHARE included) until the units write them. The time base restarts
+from zero, the hint table and the event log are empty, every cause is clear
+and RAIL_EN is clear. An AXI request present in cycle r + 2 is accepted at
+edge r + 2.
 
 3 Bus Behaviour
 ===============
@@ -175,12 +176,13 @@ Offset    Name               Access  Reset       Fields
 0x0B8     FP_SETTLE          RW      0x00190100  [11:0] SETTLE_BAND, e units (128 to 512),
                                                  [23:16] SETTLE_COUNT, updates (10 to 255)
 0x060     EST_CFG            RW      10          [4:0] EST_K (6 to 16)
-0x064     HYST               RW      0           [15:0] shed hysteresis, 1/64 A
+0x064     HYST               RW      0           [15:0] shed hysteresis, 1/64 A, unsigned
 0x068     DWELL              RW      36000       Minimum dwell between add and shed
-0x06C     ADD_TH_A           RW      0           [15:0] ADD_TH[2], [31:16] ADD_TH[3], 1/64 A
-0x070     ADD_TH_B           RW      0           [15:0] ADD_TH[4], [31:16] ADD_TH[5]
-0x074     ADD_TH_C           RW      0           [15:0] ADD_TH[6], [31:16] ADD_TH[7]
-0x078     ADD_TH_D           RW      0           [15:0] ADD_TH[8]
+0x06C     ADD_TH_A           RW      0           [15:0] ADD_TH[2], [31:16] ADD_TH[3], 1/64 A,
+                                                 unsigned
+0x070     ADD_TH_B           RW      0           [15:0] ADD_TH[4], [31:16] ADD_TH[5], unsigned
+0x074     ADD_TH_C           RW      0           [15:0] ADD_TH[6], [31:16] ADD_TH[7], unsigned
+0x078     ADD_TH_D           RW      0           [15:0] ADD_TH[8], unsigned
 0x080     WAKE_TIMEOUT       RW      36000       Wake timeout
 0x084     WAKE_DEFAULT       RW      10800       [19:0] wake latency before the first measurement
 0x088     OFF_MIN            RW      3600        Minimum time off after the enable falls
@@ -226,7 +228,8 @@ Offset    Name               Access  Reset       Fields
                                                  phase), [16] HINT_EVENT, [17] HINT_ERROR
 0x110     IRQ_STATUS         RO      0           [4:0] rail causes, [15:8] phases with a cause,
                                                  [16] log not empty, [17] hint sticky error
-0x114     DROP_COUNT         RW      0           [15:0] dropped error samples; any write clears
+0x114     DROP_COUNT         RW      0           [15:0] dropped error samples. Any write clears
+                                                 it, whatever its byte strobes
 0x118     TIME_LO            RW      0           Read: low word, captures the high word.
                                                  Write: stages the low word of a load
 0x11C     TIME_HI            CMD     0           Read: [15:0] captured high word.
@@ -286,7 +289,8 @@ Offset    Name               Access  Reset       Fields
 0x214     HINT_STATUS        W1C     0           [4:0] live hints (RO), [13:8] logged events
                                                  (RO), [20:16] sticky flags W1C: FULL,
                                                  TAG_LIVE, PREFETCH_OFF, TOO_FAR, NO_LOG
-0x218     HINT_DROPS         RW      0           [15:0] dropped events; any write clears
+0x218     HINT_DROPS         RW      0           [15:0] dropped events. Any write clears it,
+                                                 whatever its byte strobes
 ========  =================  ======  ==========  ================================================
 
 The push results of HINT_CMD are OK 0, EXPIRED 1, FULL 2, TAG_LIVE 3,
