@@ -1164,7 +1164,7 @@ and it saturates at 20 bits. A phase that becomes unusable, or every phase when 
 drops its enable at once and goes to OFF_WAIT, except that a phase held LOW by
 the overvoltage response (``i_force_low``) keeps its enable until that ends.
 Synchronized ready that falls while a phase is switching reports ready lost.
-The wake latency of a phase is the reset value WAKE_DEFAULT until its first
+The wake latency of a phase is the value of WAKE_DEFAULT until its first
 measurement. Each report is a one-cycle pulse to protection. A ready-stuck
 report that follows a clear is made in the first cycle in which the phase is
 usable again, so the cause latches again while the stage keeps ready high and
