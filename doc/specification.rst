@@ -1164,7 +1164,7 @@ and it saturates at 20 bits. A phase that becomes unusable, or every phase when 
 drops its enable at once and goes to OFF_WAIT, except that a phase held LOW by
 the overvoltage response (``i_force_low``) keeps its enable until that ends.
 Synchronized ready that falls while a phase is switching reports ready lost.
-The wake latency of a phase is the reset value WAKE_DEFAULT until its first
+The wake latency of a phase is the value of WAKE_DEFAULT until its first
 measurement. Each report is a one-cycle pulse to protection, except ready
 stuck, which is held while its condition lasts. READY_STUCK is then set again
 in every cycle, so a write that clears it has no effect while the stage keeps
