@@ -217,7 +217,7 @@ The status, cause and time registers are listed below.
 ========  =================  ======  ==========  ================================================
 Offset    Name               Access  Reset       Fields
 ========  =================  ======  ==========  ================================================
-0x100     STATUS             RO      see text    [1:0] loop state (OFF 0, WAIT 1, SOFT_START 2,
+0x100     STATUS             RO      0x00FF0018  [1:0] loop state (OFF 0, WAIT 1, SOFT_START 2,
                                                  CLOSED 3), [2] FAST, [3] FF_STALE, [4] VIN_UV,
                                                  [5] RAMP_CLOSED (soft start on its closed
                                                  ramp), [11:8] switching count, [15:12] target count,
@@ -238,6 +238,12 @@ Offset    Name               Access  Reset       Fields
                                                  [2] READY_LOST, [3] WAKE_TIMEOUT,
                                                  [4] READY_STUCK
 ========  =================  ======  ==========  ================================================
+
+STATUS reads 0x00FF0018 in reset (OFF, FF_STALE, VIN_UV, usable 0xFF, target
+count 0). The target count follows the usable count two cycles after the
+internal reset is released, so with i_rst_n first sampled high at edge r and
+no input sample yet, a read accepted at edge r + 2 returns 0x00FF0018 and one
+accepted at edge r + 3 or later returns 0x00FF8018 (target count 8).
 
 ``o_irq`` is high when a rail cause, or a phase cause of any phase, is set with
 its enable bit set, when HINT_EVENT is enabled and the log is not empty, or
