@@ -343,9 +343,10 @@ module mrm_phase_ctrl
           low_seen_nxt = low_seen_r || !i_ready_sync[p];
           if (low_seen_nxt && first_due_r) begin
             state_nxt = PH_OFF;
-          end else if (!low_seen_nxt && stuck_due_r && !reported_r) begin
-            stuck_evt    = 1'b1;
-            reported_nxt = 1'b1;
+          end else if (!low_seen_nxt && stuck_due_r) begin
+            // Held while ready stays high, so that a clear of the cause does
+            // not return a phase that can never leave OFF_WAIT
+            stuck_evt = 1'b1;
           end
         end
 
@@ -472,12 +473,19 @@ module mrm_phase_ctrl
     // The previous report is held in a flop reset with the block, because one
     // simulator carried a |=> attempt across the end of reset
     logic report_d_r;
+    logic stuck_expect_r;
     always_ff @(posedge i_clk) begin
-      report_d_r <= i_rst_n && (timeout_evt_r || stuck_evt_r);
+      report_d_r <= i_rst_n && timeout_evt_r;
+      stuck_expect_r <= i_rst_n && (state_r == PH_OFF_WAIT) && stuck_due_r && !low_seen_r &&
+          i_ready_sync[p];
     end
     a_report_pulse :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) report_d_r |-> !timeout_evt_r);
+    a_stuck_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) stuck_evt_r == stuck_expect_r);
+    a_stuck_off_wait :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        report_d_r |-> !timeout_evt_r && !stuck_evt_r);
+        stuck_evt_r |-> state_r == PH_OFF_WAIT);
 `endif
   end
 
