@@ -130,6 +130,7 @@ module tb_phase_ctrl;
   bit never_ready[NPH];
   bit stuck      [NPH];
   bit kill_ready [NPH];
+  bit raise_ready[NPH];
   int high_count [NPH];
   int low_count  [NPH];
 
@@ -150,6 +151,30 @@ module tb_phase_ctrl;
           if (low_count[p] >= off_delay[p] && !stuck[p]) ready[p] <= 1'b0;
         end
         if (kill_ready[p]) ready[p] <= 1'b0;
+        if (raise_ready[p]) ready[p] <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // READY_STUCK causes and the usable set
+  // ---------------------------------------------------------------------------
+  // A set in the cycle of a clear keeps the cause (Block Specification,
+  // section 11.3). The model drives the usable set only while cause_model is
+  // set.
+  bit             cause_model;
+  logic [NPH-1:0] stuck_cause;
+  logic [NPH-1:0] cause_clear;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stuck_cause <= '0;
+    end else if (cause_model) begin
+      for (int p = 0; p < NPH; p++) begin
+        logic cause;
+        cause = (stuck_cause[p] && !cause_clear[p]) || evt_ready_stuck[p];
+        stuck_cause[p] <= cause;
+        usable[p]      <= !cause;
       end
     end
   end
@@ -188,18 +213,22 @@ module tb_phase_ctrl;
   int                  timeout_cycle       [NPH];
   int                  timeout_total       [NPH];
   int                  stuck_cycle         [NPH];
+  int                  stuck_first         [NPH];
   int                  stuck_total         [NPH];
   int                  lost_total          [NPH];
+  int                  ready_fall_cycle    [NPH];
   int                  bank_changes;
   int                  monitor_errors;
   int                  target_change_cycle;
   logic [     NPH-1:0] enable_prev;
+  logic [     NPH-1:0] ready_prev;
   logic [PH_CNT_W-1:0] count_prev;
   logic [PH_CNT_W-1:0] target_prev;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       enable_prev = '0;
+      ready_prev  = '0;
       count_prev  = '0;
       target_prev = '0;
     end else begin
@@ -217,12 +246,15 @@ module tb_phase_ctrl;
           timeout_total[p]++;
         end
         if (evt_ready_stuck[p]) begin
+          if (stuck_total[p] == 0) stuck_first[p] = cycle;
           stuck_cycle[p] = cycle;
           stuck_total[p]++;
         end
         if (evt_ready_lost[p]) lost_total[p]++;
+        if (!ready[p] && ready_prev[p]) ready_fall_cycle[p] = cycle;
       end
       enable_prev = phase_en;
+      ready_prev  = ready;
 
       // Bank select follows the switching count
       if (n_switching != count_prev) begin
@@ -307,6 +339,10 @@ module tb_phase_ctrl;
     repeat (count) @(negedge clk);
   endtask
 
+  task automatic wait_cycle(input int target);
+    while (cycle < target) @(negedge clk);
+  endtask
+
   function automatic phase_state_e state_of(input int p);
     return phase_state_e'(phase_state[p]);
   endfunction
@@ -375,19 +411,25 @@ module tb_phase_ctrl;
     hold         = '0;
     auto_starts  = 1'b0;
     manual_start = '0;
+    cause_model  = 1'b0;
+    cause_clear  = '0;
     est_acc      = 0;
     for (int p = 0; p < NPH; p++) begin
-      wake_delay[p]    = delay_base + 16 * p + 5;
-      off_delay[p]     = 10;
-      never_ready[p]   = 1'b0;
-      stuck[p]         = 1'b0;
-      kill_ready[p]    = 1'b0;
-      fall_total[p]    = 0;
-      timeout_total[p] = 0;
-      stuck_total[p]   = 0;
-      lost_total[p]    = 0;
-      rise_cycle[p]    = -1;
-      fall_cycle[p]    = -1;
+      wake_delay[p]       = delay_base + 16 * p + 5;
+      off_delay[p]        = 10;
+      never_ready[p]      = 1'b0;
+      stuck[p]            = 1'b0;
+      kill_ready[p]       = 1'b0;
+      raise_ready[p]      = 1'b0;
+      fall_total[p]       = 0;
+      timeout_total[p]    = 0;
+      stuck_total[p]      = 0;
+      lost_total[p]       = 0;
+      rise_cycle[p]       = -1;
+      fall_cycle[p]       = -1;
+      stuck_first[p]      = -1;
+      stuck_cycle[p]      = -1;
+      ready_fall_cycle[p] = -1;
     end
     tick(3);
     rst_n = 1'b1;
@@ -596,7 +638,7 @@ module tb_phase_ctrl;
     check(!phase_en[1] && state_of(1) == PH_OFF_WAIT, "lost phase kept its enable");
     kill_ready[1] = 1'b0;
 
-    // Ready stuck: reported at the limit, once
+    // Ready stuck: reported from the limit on, in every cycle
     stuck[0] = 1'b1;
     usable[0] = 1'b0;
     tick(2);
@@ -604,13 +646,16 @@ module tb_phase_ctrl;
     tick(STUCK_TIMEOUT - 10);
     check(stuck_total[0] == 0, "ready stuck reported early");
     tick(20);
-    check(stuck_total[0] == 1, $sformatf("%0d ready stuck reports, expected 1", stuck_total[0]));
+    check(stuck_total[0] > 0, "no ready stuck report after the limit");
     check(
-        stuck_cycle[0] - fall_cycle[0] >= STUCK_TIMEOUT &&
-          stuck_cycle[0] - fall_cycle[0] <= STUCK_TIMEOUT + 2,
-        $sformatf("ready stuck after %0d ticks", stuck_cycle[0] - fall_cycle[0]));
+        stuck_first[0] - fall_cycle[0] >= STUCK_TIMEOUT &&
+          stuck_first[0] - fall_cycle[0] <= STUCK_TIMEOUT + 2,
+        $sformatf("ready stuck after %0d ticks", stuck_first[0] - fall_cycle[0]));
     tick(200);
-    check(state_of(0) == PH_OFF_WAIT && stuck_total[0] == 1, "stuck phase left OFF_WAIT");
+    check(state_of(0) == PH_OFF_WAIT, "stuck phase left OFF_WAIT");
+    check(stuck_cycle[0] == cycle - 1 && stuck_total[0] == stuck_cycle[0] - stuck_first[0] + 1,
+          $sformatf(
+          "ready stuck reported in %0d of %0d cycles", stuck_total[0], cycle - stuck_first[0]));
     stuck[0] = 1'b0;
     tick(20);
     check(state_of(0) == PH_OFF, "phase stayed in OFF_WAIT after ready fell");
@@ -627,6 +672,175 @@ module tb_phase_ctrl;
     usable[3] = 1'b0;
     tick(STUCK_TIMEOUT + 20);
     check(stuck_total[3] == 1 && state_of(3) == PH_OFF, "ready high at the stuck limit");
+  endtask
+
+  // Ready stuck is reported in every cycle from the timeout until ready is
+  // first seen low, so a clear in that time leaves the cause set
+  task automatic test_ready_stuck_held();
+    int                     fall;
+    int                     fall_unusable;
+    int                     low;
+    int                     waited;
+    logic         [NPH-1:0] enables;
+    phase_state_e           seen;
+
+    // Phases 0 and 1 keep ready high after the rail stops
+    restart(20);
+    rail_run  = 1'b1;
+    cfg.n_cfg = 4'd3;
+    for (int p = 0; p < 3; p++) wait_state(p, PH_ON, 300, "held report setup");
+    cause_model = 1'b1;
+    stuck[0]    = 1'b1;
+    stuck[1]    = 1'b1;
+    rail_run    = 1'b0;
+    tick(2);
+    check(state_of(0) == PH_OFF_WAIT && state_of(1) == PH_OFF_WAIT,
+          "stuck phases not in OFF_WAIT after the rail stopped");
+    fall = fall_cycle[0];
+    check(fall_cycle[1] == fall, "enables of phases 0 and 1 fell in different cycles");
+    wait_cycle(fall + STUCK_TIMEOUT);
+    check(stuck_total[0] == 0 && stuck_total[1] == 0, "ready stuck reported before the limit");
+    wait_cycle(fall + STUCK_TIMEOUT + 100);
+    for (int p = 0; p < 2; p++) begin
+      check(stuck_first[p] - fall >= STUCK_TIMEOUT && stuck_first[p] - fall <= STUCK_TIMEOUT + 1,
+            $sformatf(
+            "phase %0d first ready stuck %0d ticks after the fall", p, stuck_first[p] - fall));
+      check(stuck_cycle[p] == cycle - 1 && stuck_total[p] == cycle - stuck_first[p], $sformatf(
+            "phase %0d ready stuck in %0d of %0d cycles", p, stuck_total[p], cycle - stuck_first[p]
+            ));
+    end
+    check(stuck_cause[1:0] == 2'b11 && usable == 8'b1111_1100, "causes of phases 0 and 1");
+
+    // The rail starts on the other phases, and a clear changes nothing
+    rail_run = 1'b1;
+    for (int p = 2; p < 5; p++) wait_state(p, PH_ON, 300, "start without the stuck phases");
+    tick(3);
+    check(phases_ready && phase_en == 8'b0001_1100, $sformatf(
+          "enables %b after the start, expected phases 2 to 4", phase_en));
+    enables     = phase_en;
+    cause_clear = 8'b0000_0011;
+    @(negedge clk);
+    cause_clear = '0;
+    tick(50);
+    check(stuck_cause[1:0] == 2'b11 && usable == 8'b1111_1100,
+          "clear of READY_STUCK took effect while ready was high");
+    check(phases_ready && phase_en == enables && n_target == 4'd3,
+          "ranks of the other phases changed after the clear");
+    check(state_of(0) == PH_OFF_WAIT && state_of(1) == PH_OFF_WAIT,
+          "stuck phases left OFF_WAIT with ready high");
+    check(stuck_cycle[0] == cycle - 1 && stuck_cycle[1] == cycle - 1,
+          "ready stuck ended while ready was high");
+
+    // The last report is in the first cycle with ready low. A clear in that
+    // cycle leaves the cause set, and one a cycle later clears it.
+    stuck[0] = 1'b0;
+    stuck[1] = 1'b0;
+    waited   = 0;
+    while ((ready[0] || ready[1]) && waited < 50) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(!ready[0] && !ready[1], "ready of phases 0 and 1 did not fall together");
+    low            = cycle;
+    cause_clear[0] = 1'b1;
+    @(negedge clk);
+    cause_clear[0] = 1'b0;
+    cause_clear[1] = 1'b1;
+    @(negedge clk);
+    cause_clear[1] = 1'b0;
+    tick(20);
+    for (int p = 0; p < 2; p++) begin
+      check(stuck_cycle[p] == low, $sformatf(
+            "phase %0d last ready stuck %0d cycles after the first cycle with ready low",
+            p,
+            stuck_cycle[p] - low
+            ));
+      check(
+          stuck_total[p] == low - stuck_first[p] + 1, $sformatf(
+          "phase %0d ready stuck in %0d of %0d cycles", p, stuck_total[p], low - stuck_first[p] + 1
+          ));
+    end
+    check(stuck_cause[0], "clear in the first cycle with ready low cleared READY_STUCK");
+    check(!stuck_cause[1], "clear a cycle after the last report left READY_STUCK set");
+    check(state_of(0) == PH_OFF && !phase_en[0], "phase 0 not in OFF while its cause is set");
+    check(phase_en[1], "phase 1 not woken after its cause was cleared");
+
+    // A STUCK_TIMEOUT of zero reports from the fall of the enable
+    restart(20);
+    rail_run  = 1'b1;
+    cfg.n_cfg = 4'd1;
+    wait_state(0, PH_ON, 300, "zero timeout setup");
+    cfg.stuck_timeout = '0;
+    off_delay[0]      = 25;
+    tick(2);
+    usable[0] = 1'b0;
+    tick(2);
+    fall = fall_cycle[0];
+    check(state_of(0) == PH_OFF_WAIT, "unusable phase not in OFF_WAIT");
+    tick(off_delay[0] + 20);
+    check(ready_fall_cycle[0] > fall, "ready did not fall after the enable");
+    check(stuck_first[0] >= fall && stuck_first[0] - fall <= 1, $sformatf(
+          "first ready stuck %0d ticks after the fall with a zero timeout", stuck_first[0] - fall));
+    check(stuck_cycle[0] == ready_fall_cycle[0], $sformatf(
+          "last ready stuck %0d cycles after the first cycle with ready low",
+          stuck_cycle[0] - ready_fall_cycle[0]
+          ));
+    check(stuck_total[0] == stuck_cycle[0] - stuck_first[0] + 1, $sformatf(
+          "ready stuck in %0d of %0d cycles", stuck_total[0], stuck_cycle[0] - stuck_first[0] + 1));
+
+    // OFF_WAIT keeps its count and its record of ready seen low when the
+    // phase becomes unusable or the rail stops
+    restart(20);
+    rail_run  = 1'b1;
+    cfg.n_cfg = 4'd3;
+    for (int p = 0; p < 3; p++) wait_state(p, PH_ON, 300, "kept count setup");
+    stuck[0]  = 1'b1;
+    stuck[2]  = 1'b1;
+    usable[2] = 1'b0;
+    tick(2);
+    check(state_of(2) == PH_OFF_WAIT, "unusable phase 2 not in OFF_WAIT");
+    fall_unusable = fall_cycle[2];
+    wait_cycle(fall_unusable + 30);
+    rail_run = 1'b0;
+    tick(2);
+    check(state_of(0) == PH_OFF_WAIT && state_of(1) == PH_OFF_WAIT,
+          "phases 0 and 1 not in OFF_WAIT after the rail stopped");
+    fall = fall_cycle[0];
+    check(fall_cycle[1] == fall, "enables of phases 0 and 1 fell in different cycles");
+    wait_cycle(fall + 30);
+    check(ready_fall_cycle[1] > fall && !ready[1], "ready of phase 1 did not fall");
+    usable[0]      = 1'b0;
+    usable[1]      = 1'b0;
+    raise_ready[1] = 1'b1;
+    wait_cycle(fall + OFF_MIN - 2);
+    check(state_of(1) == PH_OFF_WAIT, "phase 1 left OFF_WAIT before OFF_MIN");
+    wait_cycle(fall + OFF_MIN + 3);
+    seen = state_of(1);
+    check(seen == PH_OFF && ready[1], $sformatf(
+          "phase 1 in %s with ready %b at OFF_MIN, count or record of ready low lost",
+          seen.name(),
+          ready[1]
+          ));
+    wait_cycle(fall + STUCK_TIMEOUT + 20);
+    check(
+        stuck_first[2] - fall_unusable >= STUCK_TIMEOUT &&
+          stuck_first[2] - fall_unusable <= STUCK_TIMEOUT + 1,
+        $sformatf(
+        "phase 2 first ready stuck %0d ticks after the fall, rail stopped in OFF_WAIT",
+        stuck_first[2] - fall_unusable
+        ));
+    check(stuck_first[0] - fall >= STUCK_TIMEOUT && stuck_first[0] - fall <= STUCK_TIMEOUT + 1,
+          $sformatf(
+          "phase 0 first ready stuck %0d ticks after the fall, unusable in OFF_WAIT",
+          stuck_first[0] - fall
+          ));
+    for (int p = 0; p < 3; p += 2) begin
+      check(stuck_cycle[p] == cycle - 1 && stuck_total[p] == cycle - stuck_first[p], $sformatf(
+            "phase %0d ready stuck in %0d of %0d cycles", p, stuck_total[p], cycle - stuck_first[p]
+            ));
+    end
+    check(stuck_total[1] == 0 && state_of(1) == PH_OFF,
+          "ready stuck reported after ready was seen low");
   endtask
 
   // Rank re-map after a usable phase is lost
@@ -978,6 +1192,7 @@ module tb_phase_ctrl;
     test_ramps();
     test_wake_timeout();
     test_ready_reports();
+    test_ready_stuck_held();
     test_remap();
     test_force_low();
     test_wake_cancel();
