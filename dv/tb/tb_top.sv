@@ -157,6 +157,8 @@ module tb;
   mrm_tests_startup u_start (.i_clk(i_clk));
 
   mrm_tests_light u_light (.i_clk(i_clk));
+
+  mrm_tests_stuck u_stuck (.i_clk(i_clk));
 `endif
 
   // ---------------------------------------------------------------------------
@@ -233,6 +235,7 @@ module tb;
       "ramp_in_fault", "ramp_out_fault", "fast_path_oc", "precharge_start",
       "bank_steady_error", "imon_same_cycle", "random_init", "reset_traffic":
       return 300_000;
+      "fault_stuck_clear", "fault_stuck_clear_one", "fault_stuck_clear_edge": return 900_000;
       "vin_uv_division": return 100_000;
       "skip_soft_start": return 200_000;
       "startup":           return 8_000_000;
@@ -317,6 +320,7 @@ module tb;
       default:
       if (u_prot.own_test(test_name)) u_prot.run(test_name);
       else if (u_start.own_test(test_name)) u_start.run(test_name);
+      else if (u_stuck.own_test(test_name)) u_stuck.run(test_name);
       else check(0, $sformatf("unknown test %s", test_name));
     endcase
 `endif
