@@ -443,6 +443,8 @@ also list weaknesses that no failing test line shows.
 | Balance edge lines outside the revised range | Section 8.7 of the Block Specification now ends BAL_KP at 832, from the derived gain margin. `top_edge_b_*`, `top_edge_c_*` and `top_edge_e_*` still run BAL_KP 1024 as probes beyond that range. Their trim-variation check (BAL_LIM / sqrt(2) rms over 40 updates at 400 kHz) is weak and cannot tell noise from oscillation at BAL_LIM 32. |
 | Sink after the release of a pre-biased start | One phase started from 0.8 V at 1 A with skipping off (Design Review, RL3) now ends soft start on the output-rule flag at 193 us, with no sink in diode emulation, no fast-path entry and no OV. After emulation is released the mean phase current first rises to about half the ripple, and the loop's recovery takes the phase current to -8.88 A at 400 kHz and -3.82 A at 1 MHz, 1.04 A and 1.28 A past the normal valley of a 1 A load, against the 1 A the test allows (`top_rl3_prebias_400khz`, `top_rl3_prebias_1mhz`). The phases enter forced conduction with no current and the integrator at the bottom, and the second preset gives them Vout / Vin, which from a zero valley carries half the ripple of each phase whatever the load. The preset is still needed there, because forced conduction at the wound-down duty would sink the output to undervoltage, and the update cannot tell this case from a phase lagging in continuous conduction or one carrying a light load (Block Specification, section 5.5). A release shaped over the first period of each phase is not built. |
 | Ramp out at 13.2 V with the balance loop off | The ramp step assumes 12 V, so at 13.2 V a shed phase ramps about 10% fast. At 400 kHz its mean current in the seventh period of the ramp is -0.93 A against 2.78 A of the linear ramp, 25.05% of I0 against the 25% of the Block Specification, section 8.6 (`top_ramp_nobal_13v2`). At 12 V both frequencies pass with 10.5% or less. |
+| Re-ranking when a cause is cleared | Ranks follow the index order of the usable set (Block Specification, section 8.1), so clearing the cause of a lower-index phase that is still in OFF_WAIT moves every higher phase up one rank. In automatic mode the highest switching phase may then ramp out while the returned phase wakes, and the rail carries its load on one phase fewer for the wake latency (Design Review, RT4). A phase that rejoins at the lowest rank after the switching phases is not built. |
+| Stuck ready after a brief low | A stage whose synchronized ready is low for one cycle after its enable falls and then high again lets the phase reach OFF, so the stuck stage is reported as a wake timeout at its next wake, not as ready stuck (Design Review, RT6). |
 | Gate-level tests check the ports only | Under GATE_LEVEL the checker, the cover points and the latency and compensator comparisons are left out, so the netlist runs check Vout, settling, the status and telemetry reads and the fault causes. |
 | Mutant M10 waived | Its equivalence proof ran past its time limit on a loaded machine since the short-pulse carry joined the DPWM channel, so it is waived with that reason (`dv/mutants/waivers.txt`). |
 | Soft-start timeout at the top level | No top-level test reaches SS_TIMEOUT. The compensator and protection benches and the formal proof of the causes cover it. |
