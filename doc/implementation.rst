@@ -41,8 +41,9 @@ False path                     from the port     ``i_phase_ready``, ``i_phase_fa
 =============================  ================  ==========================================
 
 The port delays are 30% of the period. They are counted from a virtual clock
-whose source latency is the estimated insertion delay of the clock tree (180
-to 210 ps in the routed block), so that a path from a port sees the same
+whose source latency is the estimated insertion delay of the clock tree,
+which lies between the insertion delays of the routed tree at the slow and
+fast corners, so that a path from a port sees the same
 clock arrival at its register as a register path does. Counted from the
 ideal clock at the pin, the 50 ps minimum input delay fell short of the tree
 by about 150 ps and every path from an input was padded for hold. The hold
