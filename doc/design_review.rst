@@ -236,7 +236,7 @@ PC6    The plan promised the first blocked cycle within 512 / L     low       Th
 =====  ===========================================================  ========  ===========================================================  ==================================
 
 6 Release, Droop Filter and Output Rule
-======================================
+=======================================
 
 After release 1.1 the plan was revised again, because the built block came
 back 20 mV low after a 240 to 120 A release at 1 MHz and tripped OV on the
@@ -366,4 +366,67 @@ OF4    SS_TIMEOUT written below the present count never fires in    low       Th
 OF5    The rise figures of the flag did not state the starting      low       The figures count from an output on its target with the      ``comp_flag``
        window, so a step of one pulse at 0.3 A took 4 to 7 updates            window at zero, and give the light-load step its own figure
        against the two stated
+=====  ===========================================================  ========  ===========================================================  ==================================
+
+10 Ready-Stuck Report
+=====================
+
+After release 1.2 a stage that kept ready high after its enable fell hung the
+rail: READY_STUCK was reported once per entry to OFF_WAIT, and a clear while
+ready was still high returned a phase to the usable set that could never
+leave OFF_WAIT. The revised section 8.2 of the Block Specification holds the
+report while its condition lasts. One reviewer with no part in it read the
+requirements and the first revision (RS), and a second reviewer read the
+revision that answered those findings (RT), both before the RTL. The findings
+are listed below.
+
+=====  ===========================================================  ========  ===========================================================  ==================================
+No.    Failing case                                                 Severity  Fix                                                          Covered by
+=====  ===========================================================  ========  ===========================================================  ==================================
+RS1    A report repeated once in the cycle after a clear leaves     high      The report is held in every cycle while ready stays high     ``phase_ctrl``,
+       the phase usable for a cycle, which re-ranks the others,               past STUCK_TIMEOUT, so a clear meets a set and the usable    ``top_fault_stuck_clear_1`` to
+       ends a wake that a hint timed and starts a ramp-out, and               set never changes                                            ``_3``
+       repeated clears keep a phase from ever reaching ON
+RS2    A report made whenever a phase becomes usable with ready     medium    The held report is made only in OFF_WAIT, from               ``phase_ctrl``,
+       high flags a healthy stage whose other cause was cleared               STUCK_TIMEOUT ticks after the enable fell, until ready is    ``top_fault_ready_stuck``
+       before its ready fell                                                  seen low
+RS3    With one populated phase a clear ends the empty usable set   medium    The held report keeps the cause set, so the usable set       ``top_fault_stuck_clear_one``
+       for a cycle and may restart the rail                                   stays empty and the rail stays stopped
+RS4    Whether a cause that latches again after its clear raises a  medium    None needed. The interrupt is a level, so a held cause       ``top_fault_stuck_clear_1`` to
+       new interrupt was not given, and a handler could be                    keeps it high until its enable in IRQ_EN is cleared, and     ``_3``
+       re-entered at its own rate                                             the text says so
+RS5    A phase that enters OFF_WAIT from OFF with no enable fall    high      The text states that a phase in OFF stays in OFF when it     ``phase_ctrl``
+       would wait for ever under one reading                                  becomes unusable or the rail stops, as the design already
+                                                                              did
+RS6    A STUCK_TIMEOUT of zero, or shorter than the fall of ready,  medium    The text states that zero reports as soon as the enable has  ``phase_ctrl`` (zero), a short
+       faults every shed                                                      fallen and that the value must exceed the fall time of       value is not tested
+                                                                              ready. No register check was added
+RS7    The first text said "those few cycles", "ready" for          low       Rewritten around the held report                             Not a behaviour
+       synchronized ready, and gave the trigger twice
+RT1    A held READY_STUCK cannot be cleared, so software can only   medium    None. The cause behaves as STAGE_FAULT does while its line   ``top_fault_stuck_clear_1`` to
+       mask its interrupt, which also hides a second phase that               is high, PHASE_STATUS shows the synchronized ready of each   ``_3``
+       sticks                                                                 phase, and the cause stays latched after ready falls until
+                                                                              it is cleared, as every cause does
+RT2    Whether a phase already in OFF_WAIT enters it again, and     medium    The text states that OFF_WAIT keeps its count and its        ``phase_ctrl``
+       restarts its count, when it becomes unusable or the rail               record of ready seen low, as the design already did
+       stops was not given, and one reading reopens the window of
+       RS1
+RT3    A write of STUCK_TIMEOUT during a held report had three      medium    The text states that the count saturates and is compared     Not covered by a test
+       readings, one of which ends the report for ever                        with the present value in every cycle, as the design
+                                                                              already did
+RT4    A cleared cause of a lower-index phase that is still in      high      None in this revision. It follows the rank rule of section   Not covered by a test
+       OFF_WAIT re-ranks the switching phases by index, so in                 8.1 for any cleared phase cause and is listed as a weakness
+       automatic mode a healthy phase ramps out while the returned            in the README
+       one wakes
+RT5    Whether a clear in the first cycle with ready low wins was   low       The text states that the report is last made in that cycle,  ``phase_ctrl``,
+       not given                                                              so a clear then leaves the cause set and a later one clears  ``top_fault_stuck_clear_edge``
+                                                                              it
+RT6    Ready that is low for one cycle and then high again lets     low       None. The fault is still reported with a latched cause,      ``top_fault_wake_timeout``
+       the phase reach OFF, and the stuck stage is later reported             under WAKE_TIMEOUT, and is listed as a weakness in the
+       as a wake timeout                                                      README
+RT7    The lower bound of STUCK_TIMEOUT has no number and zero is   low       None beyond RS6. The fall time of ready belongs to the       Not covered by a test
+       accepted                                                               power stage and is not known to the block
+RT8    The first wording of the interrupt sentence was wrong when   low       Reworded                                                     Not a behaviour
+       another enabled cause is set, and "never returns to the
+       usable set" was too strong
 =====  ===========================================================  ========  ===========================================================  ==================================
