@@ -16,4 +16,5 @@ dv/tb/mrm_tests_random.sv
 dv/tb/mrm_tests_hint_rules.sv
 dv/tb/mrm_tests_startup.sv
 dv/tb/mrm_tests_light.sv
+dv/tb/mrm_tests_restart.sv
 dv/tb/tb_top.sv

@@ -157,6 +157,8 @@ module tb;
   mrm_tests_startup u_start (.i_clk(i_clk));
 
   mrm_tests_light u_light (.i_clk(i_clk));
+
+  mrm_tests_restart u_restart (.i_clk(i_clk));
 `endif
 
   // ---------------------------------------------------------------------------
@@ -243,6 +245,7 @@ module tb;
       "fp_release":        return 900_000;
       "skip_add":          return 700_000;
       "skip_two":          return 400_000;
+      "restart_open", "restart_handover", "restart_closed": return 500_000;
       default:        return 100_000;
     endcase
   endfunction
@@ -317,6 +320,7 @@ module tb;
       default:
       if (u_prot.own_test(test_name)) u_prot.run(test_name);
       else if (u_start.own_test(test_name)) u_start.run(test_name);
+      else if (u_restart.own_test(test_name)) u_restart.run(test_name);
       else check(0, $sformatf("unknown test %s", test_name));
     endcase
 `endif
