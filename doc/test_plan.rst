@@ -377,7 +377,24 @@ Vin crossing undervoltage during a division         ``top_vin_uv_division``,    
 Reset in mid-traffic and access at release          ``top_reset_traffic``,          ``c_bus_reset_traffic``,
                                                     ``top_regs_1``                  ``c_bus_first_cycle``
 Every flop from a random value                      ``top_random_init``
+Rail restart with an SS_OPEN update in flight       ``top_restart_open``
+Rail restart with the hand-over update in flight    ``top_restart_handover``
+Rail restart with a CLOSED update in flight         ``top_restart_closed``
 ==================================================  ==============================  ========================
+
+The rail restart tests run two phases at SS_STEP 256, take over the error port
+and send one sample every 60 cycles. Each test repeats one update 20 times and
+stops the rail so that the loop turns OFF in a different cycle each time, from
+the accept cycle of the update to 19 cycles after it, one past the latency
+limit of the duty (Block Specification, section 5.1). RAIL_EN is set again 5
+cycles after it clears, and no sample is sent for the next 1500 cycles. STATUS
+must then read WAIT with no phase switching, the phases must be in OFF_WAIT
+with their enables low, every phase output must be TRI, and DUTY must read 0
+when the update was interrupted. The soft start that follows must match the
+first start after reset update for update, from the open-ramp duty at
+r = SS_STEP through the hand-over to CLOSED, and the C reference model checks
+every update. The CLOSED update is taken with raw errors of -1 to -4 in the
+output-rule window.
 
 6 Design-Review Findings
 ========================
