@@ -344,8 +344,8 @@ Vout / Vin.
 ------------------------------
 
 The loop has five states. OFF holds I, P, both error and P histories, the
-ramp, the target, the clamp flags and the fast path at zero, and every update
-gives D = 0. Soft start runs in two states: an open ramp of the duty that
+ramp, the target, the clamp flags, the fast path, the duty register D and the
+reported u and I at zero, and every update gives D = 0. Soft start runs in two states: an open ramp of the duty that
 brings the output into the range of the window ADC, and a closed ramp of the
 loop's target from the measured output to the setpoint. The loop is done in
 CLOSED.
@@ -371,11 +371,18 @@ rising edge of ``i_ff_stale`` and ``i_ff_stale`` is low, and a rise of
 valid while ``i_rv_ok`` is high. The change of state, ``o_ss_skip`` and the
 new values of I, P, the histories and the target appear in the cycle of
 ``o_duty_valid``. An update is interrupted when the loop is OFF in any cycle from the one after
-its accept cycle up to the one before its ``o_duty_valid``. It gives D = 0 and
-writes nothing back, and OFF clears the state once no update is in flight,
-also when the loop has already moved on to WAIT. When the loop turns OFF in
-the cycle of ``o_duty_valid`` itself, the update keeps its D, OFF wins over the
-state it writes, and the state is cleared.
+its accept cycle up to the one before its ``o_duty_valid``. It gives D = 0,
+reports zero for u and I and writes nothing back. OFF clears the loop state
+once no update is in flight, also when the loop has already moved on to WAIT,
+and at the latest at the end of the accept cycle of the next update, which
+therefore reads the cleared state. When the loop turns OFF in the cycle of
+``o_duty_valid`` itself, the update keeps its D and its reports, OFF wins over
+the state it writes, and the state is cleared. D and the reported u and I are
+set to zero at the end of every cycle in OFF, whatever else would write them,
+so they read zero from the cycle after the first OFF cycle until an update
+writes them, and a restart never applies a duty from before the stop. With
+D = 0 every period is skipped (section 9.9), and skip mode is on outside
+CLOSED (section 9.3), so phases that are ON in WAIT stay TRI.
 
 In WAIT every update gives D = 0. In SS_OPEN each update adds SS_STEP to the
 ramp r, limited to 65536, and gives
@@ -506,9 +513,10 @@ applies the DC re-initialization of section 5.8, with the u'[n] of the second
 preset, whatever SKIP_EN says, so that the integrator takes over the operating
 point.
 
-Every update reports its u[n] and I[n] (``o_u``, ``o_integ``, I shown as
-I >>> 12) as the law computes them, before any preset or re-initialization
-at its end. Updates in OFF, WAIT and SS_OPEN report zero for both.
+Every update that is not interrupted reports its u[n] and I[n] (``o_u``,
+``o_integ``, I shown as I >>> 12) as the law computes them, before any preset
+or re-initialization at its end. Updates in OFF, WAIT and SS_OPEN report zero
+for both.
 
 SS_STEP is u16, and zero acts as one, in the ramp and in tstep.
 
