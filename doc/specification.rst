@@ -343,9 +343,10 @@ Vout / Vin.
 5.5 Loop states and soft start
 ------------------------------
 
-The loop has five states. OFF holds I, P, both error and P histories, the
-ramp, the target, the clamp flags, the fast path, the duty register D and the
-reported u and I at zero, and every update gives D = 0. Soft start runs in two states: an open ramp of the duty that
+The loop has five states. OFF clears I, P, both error and P histories, the
+ramp, the target and the clamp flags (the loop variables), holds the duty
+register D, the reported u and I and ``o_ss_skip`` at zero, and every update
+gives D = 0. The fast path runs only in CLOSED (section 5.6). Soft start runs in two states: an open ramp of the duty that
 brings the output into the range of the window ADC, and a closed ramp of the
 loop's target from the measured output to the setpoint. The loop is done in
 CLOSED.
@@ -368,24 +369,29 @@ any            The rail stops, to OFF in the next cycle
 FF is valid for soft start when an ``i_ff_valid`` has come since the last
 rising edge of ``i_ff_stale`` and ``i_ff_stale`` is low, and a rise of
 ``i_ff_stale`` in the same cycle as ``i_ff_valid`` leaves FF not valid. RV is
-valid while ``i_rv_ok`` is high. The change of state, ``o_ss_skip`` and the
-new values of I, P, the histories and the target appear in the cycle of
-``o_duty_valid``. An update is interrupted when the loop is OFF in any cycle from the one after
-its accept cycle up to the one before its ``o_duty_valid``. It gives D = 0,
-reports zero for u and I and writes nothing back. OFF clears the loop state
-once no update is in flight, also when the loop has already moved on to WAIT,
-and at the latest at the end of the accept cycle of the next update, which
-therefore reads the cleared state. When the loop turns OFF in the cycle of
-``o_duty_valid`` itself, the update keeps its D and its reports, OFF wins over
-the state it writes, and the state is cleared. D and the reported u and I are
-set to zero at the end of every cycle in OFF, whatever else would write them,
-so they read zero from the cycle after the first OFF cycle until an update
-writes them, and a restart never applies a duty from before the stop. With
-D = 0 every period is skipped (section 9.9), and skip mode is on outside
-CLOSED (section 9.3), so phases that are ON in WAIT stay TRI.
+valid while ``i_rv_ok`` is high. The change of state, ``o_ss_skip``, D, the
+reported u and I and the new values of I, P, the histories and the target
+appear in the cycle of ``o_duty_valid``. An update follows the rules of the
+loop state of its accept cycle, so one accepted in OFF gives D = 0 and
+writes nothing back. An update is interrupted when the loop is OFF in any
+cycle from the one after its accept cycle up to the one before its
+``o_duty_valid``. It gives D = 0, reports zero for u and I and writes nothing
+back. OFF clears the loop variables once no update is in flight, also when the
+loop has already moved on to WAIT, and at the latest at the end of the accept
+cycle of the next update, and that update reads the cleared variables. When
+the loop turns OFF in the cycle of ``o_duty_valid`` itself, the update keeps
+its D and its reports in that cycle, OFF wins over the loop state and the
+variables it writes, and the variables are cleared. D, the reported u and I
+and ``o_ss_skip`` are set to zero at the end of every cycle in OFF, whatever
+else would write them, and ``o_ss_skip`` is low in every OFF cycle. D and the
+reports therefore read zero from the cycle after the first OFF cycle until an
+update writes them, and a restart never applies a duty from before the stop.
+With D = 0 every period is skipped (section 9.9), and skip mode is on outside
+CLOSED (section 9.3), so phases that are ON in WAIT stay TRI unless protection
+holds them LOW (section 11.3).
 
-In WAIT every update gives D = 0. In SS_OPEN each update adds SS_STEP to the
-ramp r, limited to 65536, and gives
+In WAIT every update but the first open-ramp update gives D = 0. In SS_OPEN
+each update adds SS_STEP to the ramp r, limited to 65536, and gives
 
 ``D = min((FF * r + 2^23) >> 24, DUTY_MAX)``
 
