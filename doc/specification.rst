@@ -386,6 +386,7 @@ and ``o_ss_skip`` are set to zero at the end of every cycle in OFF, whatever
 else would write them, and ``o_ss_skip`` is low in every OFF cycle. D and the
 reports therefore read zero from the cycle after the first OFF cycle until an
 update writes them, and a restart never applies a duty from before the stop.
+The clear is not an update and raises no ``o_duty_valid``.
 With D = 0 every period is skipped (section 9.9), and skip mode is on outside
 CLOSED (section 9.3), so phases that are ON in WAIT stay TRI unless protection
 holds them LOW (section 11.3).
