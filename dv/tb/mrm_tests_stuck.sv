@@ -40,11 +40,10 @@ module mrm_tests_stuck
   localparam int    STATE_ON          = 3;
   localparam int    STATE_OFF_WAIT    = 5;
 
-  // A phase is usable in the cycle its causes read clear, or in the next one
-  // if the usable set is registered. The report is made in that first usable
-  // cycle and latches in the cycle after, so a cleared READY_STUCK reads clear
-  // for at most two cycles while the stage holds ready.
-  localparam int    RELATCH_MAX       = 2;
+  // Ready reaches the block at the falling edge, so the first synchronizer flop
+  // takes it at the next rising edge and synchronized ready follows SYNC_FLOPS
+  // cycles after the cycle in which the port is first seen low
+  localparam int    SYNC_FLOPS        = 2;
 
   // Soft start counts every accepted sample from the cycle the loop leaves OFF,
   // WAIT included, so the loop is CLOSED, or SS_TIMEOUT has stopped the rail,
@@ -79,30 +78,132 @@ module mrm_tests_stuck
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Cause and ready of one phase, cycle by cycle
+  // Cause, report and ready of one phase, cycle by cycle
   // ---------------------------------------------------------------------------
+  // The bus gives no cycle in which a W1C takes effect. A clear takes effect in
+  // the cycle whose edge it shares with a report made in that cycle, so a clear
+  // that meets no report reads clear in the next cycle. settle is the count of
+  // cycles from the write request at the register file to that cycle, measured
+  // on the first clear of the edge test and then checked on every clear that
+  // meets no report.
   int     watched = 0;
   bit     armed = 0;
+  longint armed_at = -1;
+  longint write_at = -1;
+  bit     write_clears = 0;
+  longint ready_low_at = -1;
+  longint sync_low_at = -1;
+  longint report_last_at = -1;
+  longint report_cycles = 0;
   longint clear_at = -1;
   longint relatch_at = -1;
-  longint ready_low_at = -1;
+  longint settle = -1;
+
+  // Held conditions while the port still has ready high
+  bit             holding = 0;
+  bit             hold_irq = 0;
+  bit             hold_enables = 0;
+  logic [NPH-1:0] hold_usable = '0;
+  logic [NPH-1:0] hold_enabled = '0;
+  longint         hold_cycles = 0;
+  longint         hold_errors = 0;
+
+  function automatic bit cause_write(input int p);
+    addr_t target;
+    target = cause_addr(p);
+    return tb.u_dut.wr_req && tb.u_dut.wr_addr[ADDR_W-1:2] == target[ADDR_W-1:2] &&
+        tb.u_dut.wr_strb[0];
+  endfunction
 
   always @(posedge i_clk) begin : cause_watch
     logic [PHASE_CAUSE_W-1:0] cause;
+    logic [NPH-1:0] others;
+    bit report;
+    string wrong;
     if (armed) begin
-      cause = tb.u_prot.phase_cause_of(watched);
-      if (clear_at < 0 && cause == '0) clear_at = now();
-      if (clear_at >= 0 && relatch_at < 0 && cause[READY_STUCK]) relatch_at = now();
+      cause  = tb.u_prot.phase_cause_of(watched);
+      report = tb.u_dut.evt_ready_stuck[watched];
+      others = ~(NPH'(1) << watched);
+      if (armed_at < 0) armed_at = now();
+      if (write_at < 0 && cause_write(watched)) begin
+        write_at     = now();
+        write_clears = tb.u_dut.wr_data[READY_STUCK];
+      end
       if (ready_low_at < 0 && !tb.i_phase_ready[watched]) ready_low_at = now();
+      if (sync_low_at < 0 && !tb.u_dut.ready_sync[watched]) sync_low_at = now();
+      if (report) begin
+        report_cycles++;
+        report_last_at = now();
+      end
+      if (clear_at < 0 && !cause[READY_STUCK]) clear_at = now();
+      if (clear_at >= 0 && relatch_at < 0 && cause[READY_STUCK]) relatch_at = now();
+
+      if (holding && ready_low_at < 0) begin
+        hold_cycles++;
+        wrong = "";
+        if (!cause[READY_STUCK]) wrong = {wrong, " cause clear"};
+        if (!report) wrong = {wrong, " no report"};
+        if (tb.u_dut.usable != hold_usable)
+          wrong = {wrong, $sformatf(" usable 0x%02h", tb.u_dut.usable)};
+        if (hold_irq && tb.o_irq !== 1'b1) wrong = {wrong, " o_irq low"};
+        if (hold_enables && (tb.o_phase_en & others) != hold_enabled)
+          wrong = {wrong, $sformatf(" enables 0x%02h", tb.o_phase_en)};
+        if (wrong != "") begin
+          hold_errors++;
+          if (hold_errors <= 5)
+            note($sformatf("hold: phase %0d with ready held:%s", watched, wrong));
+        end
+      end
     end
   end
 
   task automatic arm(input int p);
-    watched      = p;
-    clear_at     = -1;
-    relatch_at   = -1;
-    ready_low_at = -1;
-    armed        = 1;
+    watched        = p;
+    armed_at       = -1;
+    write_at       = -1;
+    write_clears   = 0;
+    ready_low_at   = -1;
+    sync_low_at    = -1;
+    report_last_at = -1;
+    report_cycles  = 0;
+    clear_at       = -1;
+    relatch_at     = -1;
+    armed          = 1;
+  endtask
+
+  task automatic hold_start(input logic [NPH-1:0] usable, input bit enables,
+                            input logic [NPH-1:0] enabled);
+    hold_usable  = usable;
+    hold_enables = enables;
+    hold_enabled = enabled;
+    hold_irq     = 1;
+    hold_cycles  = 0;
+    hold_errors  = 0;
+    holding      = 1;
+  endtask
+
+  task automatic hold_stop(input string what);
+    holding = 0;
+    $display("%s: phase %0d checked %0d cycles with ready held, %0d errors", what, watched,
+             hold_cycles, hold_errors);
+    check(hold_cycles > 0, $sformatf("%s: the hold check of phase %0d never ran", what, watched));
+    check(hold_errors == 0, $sformatf(
+          "%s: cause, report, usable set, enables or o_irq of phase %0d wrong in %0d cycles with ready held",
+          what, watched, hold_errors));
+  endtask
+
+  // Report in every armed cycle up to the first with synchronized ready low
+  task automatic check_fall(input string what, output longint fall);
+    fall = -1;
+    check(ready_low_at >= 0, $sformatf("%s: ready of phase %0d never fell", what, watched));
+    if (ready_low_at < 0) return;
+    fall = ready_low_at + SYNC_FLOPS;
+    check(sync_low_at == fall, $sformatf(
+          "%s: synchronized ready of phase %0d low %0d cycles after the port, expected %0d", what,
+          watched, sync_low_at - ready_low_at, SYNC_FLOPS));
+    check(report_last_at == fall && report_cycles == fall - armed_at + 1, $sformatf(
+          "%s: ready stuck of phase %0d reported in %0d cycles, last at %0d, expected every cycle from %0d to %0d",
+          what, watched, report_cycles, report_last_at, armed_at, fall));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -256,44 +357,80 @@ module mrm_tests_stuck
   endtask
 
   // W1C of every cause of phase p while its stage holds ready
-  task automatic clear_held(input string what, input int p);
+  task automatic clear_held(input string what, input int p, input logic [NPH-1:0] usable,
+                            input int target);
+    data_t data;
     check(tb.i_phase_ready[p], $sformatf("%s: ready of phase %0d low before the clear", what, p));
     arm(p);
+    hold_start(usable, 0, '0);
     tb.u_lib.wr(cause_addr(p), CLEAR_ALL);
-    tb.u_lib.wait_cycles(8);
-    armed = 0;
-    check(clear_at >= 0, $sformatf("%s: PHASE_CAUSE[%0d] never read clear after the W1C", what, p));
+    check(write_at >= 0 && write_clears, $sformatf(
+          "%s: W1C of PHASE_CAUSE[%0d] never reached the register file", what, p));
+
+    // Reads straight after the write
+    for (int k = 0; k < 4; k++) begin
+      tb.u_lib.rd_check(cause_addr(p), data_t'(1 << READY_STUCK), 32'hFFFF_FFFF, $sformatf(
+                        "%s: PHASE_CAUSE[%0d] read %0d after the W1C", what, p, k));
+      tb.u_lib.rd(status_addr(p), data);
+      check(!data[10], $sformatf("%s: PHASE_STATUS[%0d] 0x%08h usable after the W1C", what, p,
+                                 data));
+      tb.u_lib.rd(A_STATUS, data);
+      check(data[23:16] == usable && int'(data[15:12]) == target, $sformatf(
+            "%s: STATUS 0x%08h after the W1C, expected usable mask 0x%02h and target count %0d",
+            what, data, usable, target));
+    end
+    check(clear_at < 0, $sformatf(
+          "%s: READY_STUCK of phase %0d read clear %0d cycles after the W1C request", what, p,
+          clear_at - write_at));
     check(ready_low_at < 0, $sformatf("%s: ready of phase %0d fell during the clear", what, p));
-    if (clear_at < 0) return;
-    if (relatch_at >= 0)
-      $display("%s: READY_STUCK of phase %0d set again %0d cycles after it read clear", what, p,
-               relatch_at - clear_at);
-    else $display("%s: READY_STUCK of phase %0d not set again after the clear", what, p);
-    check(relatch_at >= 0 && relatch_at - clear_at <= RELATCH_MAX, $sformatf(
-          "%s: READY_STUCK of phase %0d %s after a clear with ready high, bound %0d cycles",
-          what,
-          p,
-          (relatch_at < 0) ? "not set again" : $sformatf(
-              "set again %0d cycles", relatch_at - clear_at
-          ),
-          RELATCH_MAX
-          ));
+
+    // Interrupt held until its enable is cleared
+    hold_irq = 0;
+    tb.u_prot.set_irq_en(IRQ_CAUSES & ~data_t'(1 << (IRQ_PHASE_LSB + READY_STUCK)));
+    tb.u_lib.wait_cycles(3);
+    check(tb.o_irq === 1'b0, $sformatf("%s: o_irq high with the READY_STUCK enable cleared", what));
+    tb.u_prot.set_irq_en(IRQ_CAUSES);
+    tb.u_lib.wait_cycles(3);
+    check(tb.o_irq === 1'b1, $sformatf("%s: o_irq low with the READY_STUCK enable set again", what));
+    hold_irq = 1;
   endtask
 
-  // Stage lets ready fall, the cause is cleared and stays clear
-  task automatic release_and_clear(input string what, input int p, output longint clear_cycle);
-    mrm_plant_set($sformatf("ready_stuck%0d", p), 0.0);
-    tb.u_lib.wait_us(2.0);
-    check(!tb.i_phase_ready[p], $sformatf("%s: ready of phase %0d still high", what, p));
-    tb.u_lib.rd_check(cause_addr(p), data_t'(1 << READY_STUCK), 32'hFFFF_FFFF, $sformatf(
-                      "%s: PHASE_CAUSE[%0d] after ready fell", what, p));
+  // W1C with ready low, which nothing can meet
+  task automatic clear_low(input string what, input int p, output longint write_cycle);
     arm(p);
-    clear_cycle = now();
     tb.u_lib.wr(cause_addr(p), CLEAR_ALL);
     tb.u_lib.wait_us(2.0);
     armed = 0;
-    check(clear_at >= 0 && relatch_at < 0, $sformatf(
-          "%s: READY_STUCK of phase %0d set again after a clear with ready low", what, p));
+    write_cycle = write_at;
+    check(write_at >= 0 && write_clears, $sformatf(
+          "%s: W1C of PHASE_CAUSE[%0d] with ready low never reached the register file", what, p));
+    check(clear_at > write_at && relatch_at < 0, $sformatf(
+          "%s: READY_STUCK of phase %0d read clear at %0d and set again at %0d after a W1C at %0d with ready low",
+          what, p, clear_at, relatch_at, write_at));
+    if (settle >= 0)
+      check(clear_at == write_at + settle + 1, $sformatf(
+            "%s: READY_STUCK of phase %0d read clear %0d cycles after the write request, expected %0d",
+            what, p, clear_at - write_at, settle + 1));
+    check(report_cycles == 0, $sformatf(
+          "%s: ready stuck of phase %0d reported in %0d cycles with ready low", what, p,
+          report_cycles));
+  endtask
+
+  // Stage lets ready fall, the report ends, and the cause is cleared
+  task automatic release_and_clear(input string what, input int p, output longint clear_cycle);
+    longint fall;
+    hold_stop(what);
+    mrm_plant_set($sformatf("ready_stuck%0d", p), 0.0);
+    tb.u_lib.wait_us(2.0);
+    armed = 0;
+    check(!tb.i_phase_ready[p], $sformatf("%s: ready of phase %0d still high", what, p));
+    check_fall(what, fall);
+    check(clear_at < 0, $sformatf(
+          "%s: READY_STUCK of phase %0d read clear in cycle %0d, with no clear since the held W1C",
+          what, p, clear_at));
+    tb.u_lib.rd_check(cause_addr(p), data_t'(1 << READY_STUCK), 32'hFFFF_FFFF, $sformatf(
+                      "%s: PHASE_CAUSE[%0d] after ready fell", what, p));
+    clear_low(what, p, clear_cycle);
     tb.u_lib.rd_check(cause_addr(p), 32'h0, 32'hFFFF_FFFF, $sformatf(
                       "%s: PHASE_CAUSE[%0d] after the clear with ready low", what, p));
   endtask
@@ -334,7 +471,7 @@ module mrm_tests_stuck
     check_status("stuck_clear first report", others, NPH - 1);
 
     // Clear while ready is held
-    clear_held("stuck_clear", p);
+    clear_held("stuck_clear", p, others, NPH - 1);
     check_reported("stuck_clear after the clear", p);
     check_phase("stuck_clear after the clear", p, STATE_OFF_WAIT, 1, 0);
     check_status("stuck_clear after the clear", others, NPH - 1);
@@ -422,7 +559,7 @@ module mrm_tests_stuck
     check_status("stuck_clear_one first report", '0, 0);
 
     // Clear while ready is held
-    clear_held("stuck_clear_one", p);
+    clear_held("stuck_clear_one", p, '0, 0);
     check_reported("stuck_clear_one after the clear", p);
     check_phase("stuck_clear_one after the clear", p, STATE_OFF_WAIT, 1, 0);
     check_status("stuck_clear_one after the clear", '0, 0);
@@ -469,145 +606,176 @@ module mrm_tests_stuck
   // ---------------------------------------------------------------------------
   // fault_stuck_clear_edge: clear and ready fall a few cycles apart
   // ---------------------------------------------------------------------------
-  // Phase 3 is the highest rank of four, so that N_CFG 3 sheds it. An offset
-  // is the cycle in which the first synchronizer flop takes ready low, less
-  // the cycle in which the cleared cause is first held. The synchronizer has
-  // two flops, but the cycle in which the usable set follows a cleared cause is
-  // not given, so within one cycle of the fall either outcome is allowed.
-  // From two cycles on, READY_STUCK must latch again when ready falls after
-  // the clear and must not when it fell before.
-  localparam int    EDGE_PHASE           = 3;
-  localparam int    N_EDGE               = 7;
-  localparam int    EDGE_OFFSETS[N_EDGE] = '{24, -24, -2, -1, 0, 1, 2};
-  localparam int    EDGE_FIXED           = 2;
-  localparam data_t CFG_FOUR             = 32'h0000_0F14;
-  localparam data_t CFG_THREE            = 32'h0000_0F13;
+  // Phase 3 is the highest rank of four, so that N_CFG 3 sheds it. An offset is
+  // the cycle in which the clear takes effect less the first cycle with
+  // synchronized ready low, the cycle of the last report. The cause must stay
+  // set up to offset 0, and from offset 1 read clear in the next cycle.
+  localparam int             EDGE_PHASE           = 3;
+  localparam int             N_EDGE               = 7;
+  localparam int             EDGE_OFFSETS[N_EDGE] = '{-24, -2, -1, 0, 1, 2, 24};
+  localparam logic [NPH-1:0] EDGE_OTHERS          = 'h07;
+  localparam data_t          CFG_FOUR             = 32'h0000_0F14;
+  localparam data_t          CFG_THREE            = 32'h0000_0F13;
 
-  // The first clear is timed from its own effect and measures the cycles from
-  // the start of a zero-delay write to the cleared cause. The others start the
-  // write and the fall from that figure, and every offset is measured again.
-  task automatic timed_clear(input int p, input int offset, inout longint latency);
-    longint start;
-    longint lead;
-    tb.u_axi.zero_delay = 1;
-    arm(p);
-    @(posedge i_clk);
-    start = now();
-    if (latency < 0) begin
-      fork
-        tb.u_lib.wr(cause_addr(p), CLEAR_ALL);
-        begin
-          while (clear_at < 0 && now() < start + 200) @(posedge i_clk);
-          if (clear_at >= 0) begin
-            tb.u_lib.wait_cycles(clear_at - 2 + offset - now());
-            mrm_plant_set($sformatf("ready_stuck%0d", p), 0.0);
-          end
-        end
-      join
-      if (clear_at >= 0) latency = clear_at - start;
-    end else begin
-      lead = latency - 2 + offset;
-      if (lead >= 0) begin
-        fork
-          tb.u_lib.wr(cause_addr(p), CLEAR_ALL);
-          begin
-            tb.u_lib.wait_cycles(lead);
-            mrm_plant_set($sformatf("ready_stuck%0d", p), 0.0);
-          end
-        join
-      end else begin
-        mrm_plant_set($sformatf("ready_stuck%0d", p), 0.0);
-        tb.u_lib.wait_cycles(-lead);
-        tb.u_lib.wr(cause_addr(p), CLEAR_ALL);
-      end
-    end
-    tb.u_axi.zero_delay = 0;
-    tb.u_lib.wait_cycles(40);
-    armed = 0;
-  endtask
+  // The plant steps at the falling edge after a release at a rising edge, so
+  // synchronized ready is first low SYNC_FLOPS + 1 cycles after the release
+  localparam int             RELEASE_TO_FALL      = 1 + SYNC_FLOPS;
 
-  task automatic edge_trial(input int offset, inout longint latency, output bit ok);
-    int p;
-    int reached;
-    bit again;
-    longint back_at;
-    string what;
-
-    p = EDGE_PHASE;
-    what = $sformatf("stuck_clear_edge %0d", offset);
-
-    // Phase shed with its stage holding ready
+  // Phase shed with its stage holding ready, until the report comes
+  task automatic shed_stuck(input string what, input int p, output bit ok);
     mrm_plant_set($sformatf("ready_stuck%0d", p), 1.0);
     tb.u_lib.wr(A_PHASE_CFG, CFG_THREE);
     wait_first_report(what, p, ok);
-    if (!ok) return;
-    guard_start(p);
-    tb.u_lib.wait_us(1.0);
+  endtask
 
-    timed_clear(p, offset, latency);
-    guard_stop(what);
-    check(clear_at >= 0 && ready_low_at >= 0, $sformatf(
-          "%s: clear seen at %0d, ready low at %0d", what, clear_at, ready_low_at));
-    if (clear_at < 0 || ready_low_at < 0) begin
-      ok = 0;
-      return;
-    end
-    reached = int'(ready_low_at - clear_at + 1);
-    again = relatch_at >= 0;
-    $display("%s: ready fell at offset %0d from the clear (write to clear %0d cycles): %s", what,
-             reached, latency, again ? $sformatf(
-             "READY_STUCK set again %0d cycles after it read clear", relatch_at - clear_at) :
-             "READY_STUCK stays clear");
-    check(reached == offset, $sformatf("%s: offset %0d reached instead", what, reached));
-    if (again)
-      check(relatch_at - clear_at <= RELATCH_MAX, $sformatf(
-            "%s: READY_STUCK set again %0d cycles after the clear, expected within %0d", what,
-            relatch_at - clear_at, RELATCH_MAX));
-    if (reached >= EDGE_FIXED)
-      check(again, $sformatf(
-            "%s: READY_STUCK not set again though ready fell %0d cycles after the clear", what,
-            reached));
-    if (reached <= -EDGE_FIXED)
-      check(!again, $sformatf(
-            "%s: READY_STUCK set again though ready fell %0d cycles before the clear", what,
-            -reached));
-
-    // Either outcome leaves a phase that can be cleared and woken
-    tb.u_lib.wait_us(1.0);
-    if (again) begin
-      tb.u_lib.rd_check(cause_addr(p), data_t'(1 << READY_STUCK), 32'hFFFF_FFFF, $sformatf(
-                        "%s: PHASE_CAUSE[%0d] set again", what, p));
-      arm(p);
-      tb.u_lib.wr(cause_addr(p), CLEAR_ALL);
-      tb.u_lib.wait_us(2.0);
-      armed = 0;
-      check(clear_at >= 0 && relatch_at < 0, $sformatf(
-            "%s: READY_STUCK set again after a clear with ready low", what));
-    end
-    tb.u_lib.rd_check(cause_addr(p), 32'h0, 32'hFFFF_FFFF, $sformatf(
-                      "%s: PHASE_CAUSE[%0d] before the wake", what, p));
-    check_phase(what, p, STATE_OFF, 0, 1);
+  task automatic wake(input string what, input int p, output bit ok);
+    longint back_at;
     tb.u_lib.wr(A_PHASE_CFG, CFG_FOUR);
     wait_phase_state(p, STATE_ON, RETURN_US, ok, back_at);
     check(ok, $sformatf("%s: phase %0d not ON within %.1f us", what, p, RETURN_US));
     if (ok) wait_switching(4'hF, 1.0, ok, back_at);
     check(ok, $sformatf("%s: four phases not switching in CLOSED", what));
-    if (!ok) begin
-      tb.u_lib.dump_status();
+    if (!ok) tb.u_lib.dump_status();
+  endtask
+
+  // Cycles from the start of a zero-delay write to the cycle in which it takes
+  // effect, from a clear made once ready is low
+  task automatic measure_lag(input int p, output longint lag, output bit ok);
+    longint start;
+    string what;
+    what = "stuck_clear_edge lag";
+    lag = -1;
+    shed_stuck(what, p, ok);
+    if (!ok) return;
+    mrm_plant_set($sformatf("ready_stuck%0d", p), 0.0);
+    tb.u_lib.wait_us(1.0);
+    tb.u_lib.rd_check(cause_addr(p), data_t'(1 << READY_STUCK), 32'hFFFF_FFFF, $sformatf(
+                      "%s: PHASE_CAUSE[%0d] after ready fell", what, p));
+
+    tb.u_axi.zero_delay = 1;
+    arm(p);
+    @(posedge i_clk);
+    start = now();
+    tb.u_lib.wr(cause_addr(p), CLEAR_ALL);
+    tb.u_axi.zero_delay = 0;
+    tb.u_lib.wait_cycles(8);
+    armed = 0;
+    ok = write_at >= 0 && write_clears && clear_at > write_at && relatch_at < 0 &&
+        report_cycles == 0;
+    check(ok, $sformatf(
+          "%s: W1C request at %0d, READY_STUCK clear at %0d and set again at %0d, %0d reports",
+          what, write_at, clear_at, relatch_at, report_cycles));
+    if (!ok) return;
+    settle = clear_at - 1 - write_at;
+    lag = clear_at - 1 - start;
+    $display(
+        "%s: a zero-delay write takes effect %0d cycles after its start, %0d after its request and %0d after the edge that accepts it",
+        what, lag, settle, clear_at - 1 - ((tb.u_axi.aw_cycle > tb.u_axi.w_cycle) ?
+                                           tb.u_axi.aw_cycle : tb.u_axi.w_cycle));
+    wake(what, p, ok);
+  endtask
+
+  task automatic timed_clear(input int p, input int offset, input longint lag);
+    longint lead;
+    tb.u_axi.zero_delay = 1;
+    @(posedge i_clk);
+    lead = offset + RELEASE_TO_FALL - lag;
+    if (lead >= 0) begin
+      mrm_plant_set($sformatf("ready_stuck%0d", p), 0.0);
+      tb.u_lib.wait_cycles(lead);
+      tb.u_lib.wr(cause_addr(p), CLEAR_ALL);
+    end else begin
+      fork
+        tb.u_lib.wr(cause_addr(p), CLEAR_ALL);
+        begin
+          tb.u_lib.wait_cycles(-lead);
+          mrm_plant_set($sformatf("ready_stuck%0d", p), 0.0);
+        end
+      join
+    end
+    tb.u_axi.zero_delay = 0;
+    tb.u_lib.wait_cycles(40);
+  endtask
+
+  task automatic edge_trial(input int offset, input longint lag, output bit ok);
+    int p;
+    longint fall;
+    longint effect;
+    longint reached;
+    longint write_cycle;
+    string what;
+
+    p = EDGE_PHASE;
+    what = $sformatf("stuck_clear_edge %0d", offset);
+
+    shed_stuck(what, p, ok);
+    if (!ok) return;
+    guard_start(p);
+    tb.u_lib.wait_us(1.0);
+    check_phase(what, p, STATE_OFF_WAIT, 1, 0);
+    check_status(what, EDGE_OTHERS, 3);
+
+    // Clear and fall, with the others switching throughout
+    arm(p);
+    hold_start(EDGE_OTHERS, 1, EDGE_OTHERS);
+    tb.u_lib.wait_cycles(20);
+    timed_clear(p, offset, lag);
+    armed = 0;
+    guard_stop(what);
+    hold_stop(what);
+    check(write_at >= 0 && write_clears && ready_low_at >= 0, $sformatf(
+          "%s: write request at %0d, ready low at %0d", what, write_at, ready_low_at));
+    if (write_at < 0 || !write_clears || ready_low_at < 0) begin
+      ok = 0;
       return;
     end
-    tb.u_lib.wait_us(5.0);
+    check_fall(what, fall);
+    effect  = write_at + settle;
+    reached = effect - fall;
+    $display("%s: clear took effect %0d cycles from the first cycle with synchronized ready low: %s",
+             what, reached, (clear_at < 0) ? "READY_STUCK stays set" : $sformatf(
+             "READY_STUCK clear %0d cycles after the clear took effect", clear_at - effect));
+    check(reached == offset, $sformatf("%s: offset %0d reached instead", what, reached));
+    if (reached <= 0)
+      check(clear_at < 0, $sformatf(
+            "%s: READY_STUCK read clear %0d cycles after the last report, which it met %0d cycles after the clear",
+            what, clear_at - fall, -reached));
+    else
+      check(clear_at == effect + 1 && relatch_at < 0, $sformatf(
+            "%s: READY_STUCK read clear at %0d and set again at %0d, clear at %0d, last report at %0d",
+            what, clear_at, relatch_at, effect, fall));
+
+    // A cause that stayed set is cleared once ready is low
+    tb.u_lib.wait_us(1.0);
+    if (reached <= 0) begin
+      tb.u_lib.rd_check(cause_addr(p), data_t'(1 << READY_STUCK), 32'hFFFF_FFFF, $sformatf(
+                        "%s: PHASE_CAUSE[%0d] after ready fell", what, p));
+      check_phase(what, p, STATE_OFF, 0, 0);
+      check_status(what, EDGE_OTHERS, 3);
+      check(tb.o_irq === 1'b1, $sformatf("%s: o_irq low with READY_STUCK set", what));
+      clear_low(what, p, write_cycle);
+    end
+    tb.u_lib.wait_cycles(3);
+    check(tb.o_irq === 1'b0, $sformatf("%s: o_irq high after READY_STUCK was cleared", what));
+    tb.u_lib.rd_check(cause_addr(p), 32'h0, 32'hFFFF_FFFF, $sformatf(
+                      "%s: PHASE_CAUSE[%0d] before the wake", what, p));
+    check_phase(what, p, STATE_OFF, 0, 1);
+    check_status(what, 'h0F, 3);
+
+    wake(what, p, ok);
+    if (ok) tb.u_lib.wait_us(5.0);
   endtask
 
   task automatic stuck_clear_edge();
     bit ok;
-    longint latency;
+    longint lag;
 
     set_up(4, 'h0F, LOAD_A, ok);
     if (!ok) return;
-    latency = -1;
+    measure_lag(EDGE_PHASE, lag, ok);
+    if (!ok) return;
     for (int k = 0; k < N_EDGE; k++) begin
-      edge_trial(EDGE_OFFSETS[k], latency, ok);
+      edge_trial(EDGE_OFFSETS[k], lag, ok);
       if (!ok) return;
     end
     tb.u_prot.check_spacing("stuck_clear_edge", 4'hF);
