@@ -291,39 +291,52 @@ Rail causes, long runs          ``protect``, ``top_fault_ov``,      ``c_cause_ov
 Overvoltage hold                ``protect``, ``top_fault_ov``       ``c_force_low``
 ==============================  ==================================  ================================
 
-A ready-stuck cause that software clears while the stage still holds ready
-must latch again, because the phase reports ready stuck in the first cycle in
-which it is usable again (Block Specification, sections 8.2 and 11.3). The
-tests below clear it that way with STUCK_TIMEOUT 1000, OFF_MIN 200,
-WAKE_TIMEOUT 3000, IRQ_EN 0x01F1F and an error sample every 40 cycles. The
-cause must read clear for at most two cycles, one for the usable set to
-follow the cleared cause and one for the report to latch. A restart must
-reach CLOSED within SS_TIMEOUT x 256 samples of RAIL_EN (SS_TIMEOUT 16), and
-a phase woken again must be ON within WAKE_TIMEOUT and ten periods.
+A phase in OFF_WAIT reports ready stuck in every cycle from STUCK_TIMEOUT
+on until synchronized ready is low, so a clear of READY_STUCK has no effect
+while the stage still holds ready (Block Specification, sections 8.2 and
+11.3). The tests below clear it that way with STUCK_TIMEOUT 1000, OFF_MIN
+200, WAKE_TIMEOUT 3000, IRQ_EN 0x01F1F and an error sample every 40 cycles.
+From the write until ready falls, a monitor on the cause register checks in
+every cycle that the cause is set, the report is made, the usable set is
+unchanged and ``o_irq`` is high. Reads of PHASE_CAUSE, PHASE_STATUS and
+STATUS after the write must show the cause set, the phase not usable and the
+usable mask and target count unchanged. ``o_irq`` must fall when the
+READY_STUCK enable is cleared in IRQ_EN and rise when it is set again. The
+last report must come in the first cycle with synchronized ready low, two
+cycles after ready is first sampled low at the port. A restart must reach
+CLOSED within SS_TIMEOUT x 256 samples of RAIL_EN (SS_TIMEOUT 16), and a
+phase woken again must be ON within WAKE_TIMEOUT and ten periods.
+
+The edge test places the clear by the cycle in which it takes effect, which
+is the cycle whose edge it shares with a report, so a clear that meets no
+report reads clear in the next cycle. The interval from the write request to
+that cycle is measured once on a clear made with ready low, and every later
+clear that meets no report must take the same interval. The tests and their
+checks are listed below.
 
 ================================  ==================================================================
 Test                              Case and checks
 ================================  ==================================================================
 ``top_fault_stuck_clear_1``       Eight phases, and the stage of phase 0 holds ready after RAIL_EN
-                                  is cleared. READY_STUCK latches after STUCK_TIMEOUT and again
-                                  after the clear, ``o_irq`` stays high, and the phase stays out
-                                  of the usable set, in OFF_WAIT. RAIL_EN then starts the rail on
-                                  the other seven, re-spaced, and the phase is never enabled or
-                                  driven while ready is held. Once ready falls, a second clear
-                                  returns it to the usable set and it is woken to ON
+                                  is cleared. READY_STUCK latches after STUCK_TIMEOUT, a clear
+                                  leaves it set and ``o_irq`` high, and the phase stays out of the
+                                  usable set, in OFF_WAIT. RAIL_EN then starts the rail on the
+                                  other seven, re-spaced, and the phase is never enabled or driven
+                                  while ready is held. Once ready falls the report ends, a second
+                                  clear returns the phase to the usable set and it is woken to ON
 ``top_fault_stuck_clear_2``       The same with phase 7
 ``top_fault_stuck_clear_3``       The same with phase 4
-``top_fault_stuck_clear_one``     Phase 5 alone. READY_STUCK latches again after the clear, the
-                                  target count is zero, and RAIL_EN latches NO_PHASE and leaves
-                                  the loop OFF. After ready falls and both causes are cleared the
-                                  rail starts on phase 5
-``top_fault_stuck_clear_edge``    Four phases, and phase 3 is shed with its stage holding ready.
-                                  The clear takes effect at offsets of -24, -2, -1, 0, 1, 2 and
-                                  24 cycles from the cycle in which the synchronizer takes ready
-                                  low. From two cycles on READY_STUCK must latch again when
-                                  ready falls after the clear and must not when it fell before,
-                                  and within one cycle either outcome is allowed. After every
-                                  clear the phase is cleared again if needed and woken to ON
+``top_fault_stuck_clear_one``     Phase 5 alone. A clear leaves READY_STUCK set and the target
+                                  count zero, and RAIL_EN latches NO_PHASE and leaves the loop
+                                  OFF. After ready falls and both causes are cleared the rail
+                                  starts on phase 5
+``top_fault_stuck_clear_edge``    Four phases, and phase 3 is shed with its stage holding ready
+                                  while the other three switch. The clear takes effect at offsets
+                                  of -24, -2, -1, 0, 1, 2 and 24 cycles from the first cycle with
+                                  synchronized ready low. Up to offset 0 READY_STUCK must stay
+                                  set, and from offset 1 it must read clear in the cycle after the
+                                  clear takes effect. A cause left set is cleared with ready low,
+                                  and the phase is woken to ON after every offset
 ================================  ==================================================================
 
 3 Run-time Modes
@@ -413,7 +426,7 @@ Vin crossing undervoltage during a division         ``top_vin_uv_division``,    
 Reset in mid-traffic and access at release          ``top_reset_traffic``,          ``c_bus_reset_traffic``,
                                                     ``top_regs_1``                  ``c_bus_first_cycle``
 Every flop from a random value                      ``top_random_init``
-A cause clear within two cycles of a ready fall     ``top_fault_stuck_clear_edge``  ``c_cause_ready_stuck``
+A READY_STUCK clear a cycle from its last report    ``top_fault_stuck_clear_edge``  ``c_cause_ready_stuck``
 ==================================================  ==============================  ========================
 
 6 Design-Review Findings
