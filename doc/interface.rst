@@ -90,6 +90,14 @@ order, and holds at most one write and one read in progress. A write takes
 effect, and its response is given, once both have arrived. The read and write
 paths are independent.
 
+Let a be the edge at which the later of the write address and the write data
+is accepted. The register file takes the write in cycle a + 1, a register
+holds its new value from cycle a + 2, and BVALID rises in cycle a + 3. A
+HINT_CMD push instead gives its response when the hint table has answered
+(Block Specification, section 10.1). A write of one to a cause acts in cycle
+a + 2, so the cause reads clear from cycle a + 3 unless hardware sets it in
+cycle a + 2, which wins (Block Specification, section 11.3).
+
 A write to an address that is not in the map, or a read of one, gets DECERR and
 has no effect. SLVERR is given, with no effect, in the cases below.
 
