@@ -684,17 +684,33 @@ void ref_comp_duty(ref_comp_t *c, int64_t cycle)
 {
   if (c->stop_cycle >= 0 && c->stop_cycle <= cycle - 2) {
     c->out_duty    = 0;
+    c->out_u       = 0;
+    c->out_i       = 0;
+    c->out_u_after = 0;
+    c->out_i_after = 0;
     c->out_aborted = 1;
   }
   c->stop_cycle = -1;
   c->in_flight  = 0;
+
+  // An update whose duty falls in an OFF cycle shows its values in that cycle
+  // only, because OFF sets the registers to zero at the end of it
+  if (c->state == REF_LOOP_OFF) {
+    c->duty_reg = 0;
+    c->u_reg    = 0;
+    c->i_reg    = 0;
+  } else {
+    c->duty_reg = c->out_duty;
+    c->u_reg    = c->out_u;
+    c->i_reg    = c->out_i;
+  }
 }
 
 void ref_comp_rail(ref_comp_t *c, int64_t cycle, int rail_run)
 {
   if (!rail_run && c->state != REF_LOOP_OFF) {
-    // OFF clears the state of an update under way, which keeps only its duty
-    // when it is given within a cycle of the stop
+    // OFF clears what an update under way has written back. The update keeps
+    // its duty and reports only when it gives them within a cycle of the stop.
     if (c->in_flight && cycle - c->last_accept <= REF_DUTY_LATENCY) c->stop_cycle = cycle;
     c->in_flight = 0;
     c->state     = REF_LOOP_OFF;
@@ -703,6 +719,9 @@ void ref_comp_rail(ref_comp_t *c, int64_t cycle, int rail_run)
     c->out_fast  = 0;
     c->pulse_term     = 0;
     c->pulse_term_due = -1;
+    c->duty_reg       = 0;
+    c->u_reg          = 0;
+    c->i_reg          = 0;
     loop_clear(c);
     apply_requests(c, 0, 0, 0);
   } else if (rail_run && c->state == REF_LOOP_OFF) {
@@ -805,6 +824,9 @@ int64_t ref_comp_get(const ref_comp_t *c, const char *name, int *found)
     {"handover", c->out_handover},
     {"release", c->out_release},
     {"aborted", c->out_aborted},
+    {"duty_reg", c->duty_reg},
+    {"u_reg", c->u_reg},
+    {"i_reg", ref_asr(c->i_reg, 12)},
     {"ss_timeout", c->out_timeout},
     {"ss_count", c->ss_count},
     {"pending", c->commit_pending},

@@ -196,6 +196,12 @@ typedef struct {
   int            out_release;
   int            out_aborted;
   int            out_timeout;
+
+  // duty register and reported u and I (DUTY, COMP_U, COMP_I), as they read
+  // once the latest duty or rail event has taken effect
+  int64_t        duty_reg;
+  int64_t        u_reg;
+  int64_t        i_reg;
 } ref_comp_t;
 
 void    ref_comp_reset(ref_comp_t *c);

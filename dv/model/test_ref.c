@@ -1546,6 +1546,113 @@ static void test_comp_rail_stop(void)
   check("stop after the latency", get(&c, "aborted"), 0);
 }
 
+// The CLOSED update of the bank k from I = 409600 and e = 100 gives P = 25600,
+// I = 819200 (reported as 200), u = 300 and D = 4096 at FF 1/16
+static void comp_stop_update(ref_comp_t *c)
+{
+  ref_coef_t k = {4096, 4096, 0, 0, 0, 0, 4096};
+
+  comp_start(c, 0x4000, 64);
+  ref_comp_commit(c, 0, 0, &k);
+  comp_force(c, REF_LOOP_CLOSED, 409600);
+  ref_comp_ff(c, 0, 1, FF_16TH, 0);
+  ref_comp_sample(c, 24, 0, -100, 1, 0);
+}
+
+static void check_registers(const ref_comp_t *c, const char *what, int64_t duty, int64_t u,
+                            int64_t i)
+{
+  const char *names[3]    = {"duty_reg", "u_reg", "i_reg"};
+  const char *shown[3]    = {"DUTY", "COMP_U", "COMP_I"};
+  int64_t     expected[3] = {duty, u, i};
+  char        label[96];
+  int         found;
+  int         k;
+
+  for (k = 0; k < 3; k++) {
+    int64_t value = ref_comp_get(c, names[k], &found);
+    snprintf(label, sizeof(label), "%s, %s", what, shown[k]);
+    check(label, found ? value : -1, expected[k]);
+  }
+}
+
+static void test_comp_stop_registers(void)
+{
+  ref_comp_t c;
+
+  // reports of an update that runs to its duty
+  comp_stop_update(&c);
+  check("closed u", get(&c, "u"), 300);
+  check("closed I", get(&c, "i"), 200);
+  check_registers(&c, "before the duty", 0, 0, 0);
+  ref_comp_duty(&c, 37);
+  check_registers(&c, "after the duty", 4096, 300, 200);
+
+  // interrupted: zero duty and reports, nothing written back
+  comp_stop_update(&c);
+  ref_comp_rail(&c, 29, 0);
+  ref_comp_duty(&c, 37);
+  check("interrupted aborted", get(&c, "aborted"), 1);
+  check("interrupted duty", get(&c, "duty"), 0);
+  check("interrupted u", get(&c, "u"), 0);
+  check("interrupted I", get(&c, "i"), 0);
+  check("interrupted I state", get(&c, "state_i"), 0);
+  check_registers(&c, "interrupted", 0, 0, 0);
+
+  // interrupted and already restarted when the duty comes
+  comp_stop_update(&c);
+  ref_comp_rail(&c, 29, 0);
+  ref_comp_rail(&c, 34, 1);
+  check("restarted in flight", get(&c, "state"), REF_LOOP_WAIT);
+  ref_comp_duty(&c, 37);
+  check("restarted in flight u", get(&c, "u"), 0);
+  check("restarted in flight I", get(&c, "i"), 0);
+  check_registers(&c, "restarted in flight", 0, 0, 0);
+
+  // OFF from the duty cycle: the update keeps its duty and reports there
+  comp_stop_update(&c);
+  ref_comp_rail(&c, 36, 0);
+  ref_comp_duty(&c, 37);
+  check("first OFF cycle aborted", get(&c, "aborted"), 0);
+  check("first OFF cycle duty", get(&c, "duty"), 4096);
+  check("first OFF cycle u", get(&c, "u"), 300);
+  check("first OFF cycle I", get(&c, "i"), 200);
+  check("first OFF cycle skip", get(&c, "ss_skip"), 0);
+  check_registers(&c, "after the first OFF cycle", 0, 0, 0);
+
+  // stop after the duty: the registers clear, the update's own result stands
+  comp_stop_update(&c);
+  ref_comp_duty(&c, 37);
+  ref_comp_rail(&c, 50, 0);
+  check("stop after the duty, duty given", get(&c, "duty"), 4096);
+  check_registers(&c, "stop after the duty", 0, 0, 0);
+
+  // restart with no sample, an update in WAIT, then the first open-ramp update
+  // from r = 0: (2^20 * 64 + 2^23) >> 24 = 4
+  ref_comp_rail(&c, 60, 1);
+  check_registers(&c, "restart", 0, 0, 0);
+  ref_comp_rv(&c, 60, 1, RV_9600, 1);
+  ref_comp_sample(&c, 100, -512, -32768, 0, 0);
+  ref_comp_duty(&c, 113);
+  check("wait update", get(&c, "state"), REF_LOOP_WAIT);
+  check_registers(&c, "update in WAIT", 0, 0, 0);
+  ref_comp_sample(&c, 124, -512, -32768, 1, 0);
+  ref_comp_duty(&c, 137);
+  check("first open-ramp update", get(&c, "state"), REF_LOOP_SS_OPEN);
+  check("first open-ramp ramp", get(&c, "ramp"), 64);
+  check_registers(&c, "first open-ramp update", 4, 0, 0);
+
+  // an update accepted in OFF gives D = 0 and writes nothing back
+  comp_stop_update(&c);
+  ref_comp_duty(&c, 37);
+  ref_comp_rail(&c, 40, 0);
+  ref_comp_sample(&c, 48, 0, -100, 1, 0);
+  ref_comp_duty(&c, 61);
+  check("update in OFF duty", get(&c, "duty"), 0);
+  check("update in OFF I state", get(&c, "state_i"), 0);
+  check_registers(&c, "update in OFF", 0, 0, 0);
+}
+
 static void test_comp_banks(void)
 {
   ref_comp_t c;
@@ -2064,6 +2171,7 @@ int main(void)
   test_comp_slope();
   test_comp_rv();
   test_comp_rail_stop();
+  test_comp_stop_registers();
   test_comp_banks();
   test_comp_bank_shift_sequence();
   test_comp_bank_soft_start();
