@@ -592,7 +592,9 @@ module mrm_dpwm_checker
                 "slot %0d bias integrator %0d, model %0d", j, u_dpwm.bias_acc_r[j], bias_acc_r[j]));
       end
       bias_step();
+      // OFF sets the duty register to zero at the end of each of its cycles
       if (i_duty_valid) duty_reg_r = int'(i_duty);
+      else if (loop_prev_r == LOOP_OFF) duty_reg_r = 0;
 
       // Period register and count latched at the wrap
       if (wrap_check_r) begin
