@@ -29,6 +29,9 @@ module mrm_tests_restart
   localparam int QUIET_READ = 40;
   localparam int OUT_SETTLE = 3;
   localparam int RESTART_GAP = 5;
+  localparam int ON_POLL = 100;
+  localparam int ON_POLLS_MAX = 400;
+  localparam int HOLD_PERIODS = 8;
   localparam real PREBIAS_V = 0.74;
   localparam real LOAD_A = 2.0;
   localparam real WAKE_US = 2.0;
@@ -66,7 +69,7 @@ module mrm_tests_restart
   // ---------------------------------------------------------------------------
   function automatic bit own_test(input string name);
     case (name)
-      "restart_open", "restart_handover", "restart_closed": return 1;
+      "restart_open", "restart_handover", "restart_closed", "restart_no_sample": return 1;
       default: return 0;
     endcase
   endfunction
@@ -170,10 +173,9 @@ module mrm_tests_restart
   // ---------------------------------------------------------------------------
   // Phase outputs while the loop waits
   // ---------------------------------------------------------------------------
-  // The duty register keeps its value through OFF, so the tests send samples
-  // in WAIT before the phases are ON, each giving D = 0, and no phase may then
-  // leave TRI in WAIT. In the quiet window after a stop the enables stay low
-  // for OFF_MIN as well.
+  // OFF leaves the duty register at zero and WAIT updates give D = 0, so no
+  // phase may leave TRI in WAIT, ON or not. In the quiet window after a stop
+  // the enables stay low for OFF_MIN as well.
   watch_e      watch_mode = WATCH_NONE;
   longint      watch_from = 0;
   int unsigned watch_cycles = 0;
@@ -206,6 +208,105 @@ module mrm_tests_restart
     check(watch_cycles > 0, $sformatf("%s: no cycle of the phase outputs watched", what));
     check(watch_bad_at < 0 || watch_bad_at > last, $sformatf(
           "%s: %s in cycle %0d", what, watch_text, watch_bad_at));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Duty register and reports from the stop on
+  // ---------------------------------------------------------------------------
+  // In the first OFF cycle D, u and I keep their values, or show those of an
+  // update whose duty falls in that cycle. From the next cycle they and
+  // o_ss_skip read zero until an update writes them, and o_ss_skip is low in
+  // every OFF cycle.
+  bit          regs_on = 0;
+  longint      regs_off_at = -1;
+  bit          regs_keep_known = 0;
+  int          regs_keep_duty;
+  int          regs_keep_u;
+  int          regs_keep_i;
+  int unsigned regs_cycles = 0;
+  int unsigned regs_bad_cycles = 0;
+  longint      regs_bad_at = -1;
+  longint      regs_last_bad_at = -1;
+  string       regs_text = "";
+  int          prev_duty = 0;
+  int          prev_u = 0;
+  int          prev_i = 0;
+
+  function automatic string regs_now(input int duty, input int u, input int integ, input bit skip);
+    return $sformatf("D %0d u %0d I %0d ss_skip %0b", duty, u, integ, skip);
+  endfunction
+
+  always @(posedge i_clk) begin : register_watch
+    int    duty;
+    int    u;
+    int    integ;
+    bit    skip;
+    string bad;
+    duty  = int'(tb.u_dut.duty);
+    u     = int'(tb.u_dut.comp_u);
+    integ = int'(tb.u_dut.comp_i);
+    skip  = tb.u_dut.ss_skip;
+    if (regs_on && tb.u_dut.rst_n === 1'b1) begin
+      if (regs_off_at < 0 && tb.u_dut.loop_state == LOOP_OFF) regs_off_at = now();
+      bad = "";
+      if (regs_off_at == now()) begin
+        if (tb.u_dut.duty_valid) begin
+          if (!regs_keep_known)
+            bad = "update with its duty in the first OFF cycle, no model values";
+          else if (duty != regs_keep_duty || u != regs_keep_u || integ != regs_keep_i || skip)
+            bad = $sformatf("%s in the first OFF cycle, expected %s", regs_now(duty, u, integ, skip
+                            ), regs_now(regs_keep_duty, regs_keep_u, regs_keep_i, 0));
+        end else if (duty != prev_duty || u != prev_u || integ != prev_i || skip) begin
+          bad = $sformatf("%s in the first OFF cycle, expected %s", regs_now(duty, u, integ, skip),
+                          regs_now(prev_duty, prev_u, prev_i, 0));
+        end
+        regs_cycles++;
+      end else if (regs_off_at >= 0) begin
+        if (duty != 0 || u != 0 || integ != 0 || skip)
+          bad = $sformatf("%s %0d cycles after the first OFF cycle, expected zero",
+                          regs_now(duty, u, integ, skip), now() - regs_off_at);
+        regs_cycles++;
+      end
+      if (bad != "") begin
+        if (regs_bad_at < 0) begin
+          regs_bad_at = now();
+          regs_text   = bad;
+        end
+        regs_last_bad_at = now();
+        regs_bad_cycles++;
+      end
+    end
+    prev_duty = duty;
+    prev_u    = u;
+    prev_i    = integ;
+  end
+
+  // Call before the stop, while the loop still runs
+  task automatic regs_start();
+    regs_off_at      = -1;
+    regs_keep_known  = 0;
+    regs_cycles      = 0;
+    regs_bad_cycles  = 0;
+    regs_bad_at      = -1;
+    regs_last_bad_at = -1;
+    regs_text        = "";
+    regs_on          = 1;
+  endtask
+
+  function automatic void regs_keep(input int duty, input int u, input int integ);
+    regs_keep_duty  = duty;
+    regs_keep_u     = u;
+    regs_keep_i     = integ;
+    regs_keep_known = 1;
+  endfunction
+
+  task automatic regs_end(input string what);
+    regs_on = 0;
+    check(regs_off_at >= 0 && regs_cycles > 1, $sformatf(
+          "%s: duty register and reports not watched from the stop", what));
+    check(regs_bad_at < 0, $sformatf(
+          "%s: %s (cycle %0d), %0d of %0d cycles wrong, the last in cycle %0d", what, regs_text,
+          regs_bad_at, regs_bad_cycles, regs_cycles, regs_last_bad_at));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -457,7 +558,8 @@ module mrm_tests_restart
   // again RESTART_GAP cycles later.
   task automatic stop_and_restart(input int raw, input int lead, output longint accept,
                                   output longint off_cycle, output longint duty_cycle,
-                                  output int model_duty, output int model_state);
+                                  output int model_state);
+    int model_duty;
     longint base;
     longint s;
     longint stop_call;
@@ -473,14 +575,17 @@ module mrm_tests_restart
     accept     = s + 1;
     late       = 0;
     arm();
+    regs_start();
     fork
       // The model has taken the sample one cycle after the accept, and has not
-      // yet seen its duty, so it still gives the duty of an uninterrupted update
+      // yet seen its duty, so it still gives the results of an uninterrupted
+      // update. They are needed only when the duty falls in the first OFF cycle.
       begin
         strobe_in(s, raw);
         wait_until(accept + 1);
         model_duty  = int'(mrm_ref_comp_get("duty"));
         model_state = int'(mrm_ref_comp_get("used_state"));
+        regs_keep(model_duty, int'(mrm_ref_comp_get("u")), int'(mrm_ref_comp_get("i")));
       end
       begin
         wait_until(stop_call);
@@ -509,7 +614,20 @@ module mrm_tests_restart
           "duty %0d cycles after the accept, limit %0d", duty_cycle - accept, ACCEPT_TO_DUTY));
   endtask
 
-  task automatic quiet_window(input string what, input longint off_cycle, input int duty_exp);
+  // DUTY, COMP_U and COMP_I read zero after a stop until an update writes them
+  task automatic expect_zero_reports(input string what);
+    data_t duty;
+    data_t u;
+    data_t integ;
+    tb.u_lib.rd(A_DUTY, duty);
+    tb.u_lib.rd(A_COMP_U, u);
+    tb.u_lib.rd(A_COMP_I, integ);
+    check(duty[15:0] == 0 && u == 0 && integ == 0, $sformatf(
+          "%s: DUTY %0d, COMP_U %0d, COMP_I %0d, expected 0", what, duty[15:0], signed'(u),
+          signed'(integ)));
+  endtask
+
+  task automatic quiet_window(input string what, input longint off_cycle);
     data_t status;
     data_t data;
     longint finish;
@@ -518,9 +636,7 @@ module mrm_tests_restart
 
     finish = off_cycle + QUIET;
     watch_start(WATCH_QUIET, off_cycle + OUT_SETTLE);
-    tb.u_lib.rd(A_DUTY, data);
-    check(int'(data[15:0]) == duty_exp, $sformatf(
-          "%s: DUTY %0d after the restart, expected %0d", what, data[15:0], duty_exp));
+    expect_zero_reports($sformatf("%s, at the restart", what));
     for (int p = 0; p < NPHASE; p++) begin
       tb.u_lib.rd(A_PHASE_STATUS_BASE + addr_t'(4 * p), data);
       check(int'(data[2:0]) == PHASE_OFF_WAIT && !data[PHASE_ENABLE], $sformatf(
@@ -542,24 +658,33 @@ module mrm_tests_restart
       end
       tb.u_lib.wait_cycles(QUIET_READ);
     end
+    expect_zero_reports($sformatf("%s, end of the quiet window", what));
     wait_until(finish);
     check(reads > 0, $sformatf("%s: STATUS not read after the restart", what));
     if (bad_reads == 0) pass_n(1);
     else note($sformatf("%s: %0d of %0d STATUS reads not in WAIT", what, bad_reads, reads));
     watch_end($sformatf("%s, no sample since the restart", what), finish);
+    regs_end($sformatf("%s, no sample since the restart", what));
+  endtask
+
+  // CLOSED with small errors in the output-rule window
+  task automatic closed_fill(input string what);
+    data_t status;
+    data_t duty;
+    for (int n = 0; n < CLOSED_FILL; n++) begin
+      update(-1 - int'(random_below(4)), status, duty);
+      check(loop_of(status) == ST_CLOSED, $sformatf(
+            "%s: %s before the stop, expected CLOSED", what, status_text(status)));
+    end
   endtask
 
   task automatic sweep_point(input place_e place, input int lead);
     string what;
     string kind;
-    data_t status;
-    data_t duty;
     int raw;
     int fails;
     int checked;
-    int model_duty;
     int model_state;
-    int duty_exp;
     bit interrupted;
     longint accept;
     longint off_cycle;
@@ -577,16 +702,12 @@ module mrm_tests_restart
     raw = RAW_FAR;
     if (place == PLACE_HANDOVER) raw = RAW_HANDOVER;
     if (place == PLACE_CLOSED) begin
-      for (int n = 0; n < CLOSED_FILL; n++) begin
-        update(-1 - int'(random_below(4)), status, duty);
-        check(loop_of(status) == ST_CLOSED, $sformatf(
-              "%s: %s before the swept update, expected CLOSED", what, status_text(status)));
-      end
+      closed_fill(what);
       raw = -1 - int'(random_below(4));
     end
 
     // Stop with the update in flight, restart, no sample
-    stop_and_restart(raw, lead, accept, off_cycle, duty_cycle, model_duty, model_state);
+    stop_and_restart(raw, lead, accept, off_cycle, duty_cycle, model_state);
     if (lead == 0)
       check(model_state == MODEL_OFF, $sformatf(
             "%s: model state %0d at the accept, expected OFF", what, model_state));
@@ -597,11 +718,10 @@ module mrm_tests_restart
       check(model_state == MODEL_SS_OPEN, $sformatf(
             "%s: model state %0d at the accept, expected SS_OPEN", what, model_state));
     interrupted = off_cycle > accept && (duty_cycle < 0 || off_cycle < duty_cycle);
-    duty_exp = interrupted ? 0 : model_duty;
     kind = "update not interrupted";
     if (interrupted) kind = "interrupted";
     else if (off_cycle == accept) kind = "update in OFF";
-    quiet_window(what, off_cycle, duty_exp);
+    quiet_window(what, off_cycle);
 
     // Samples again, a soft start as after reset and the rail off
     soft_start($sformatf("%s, after the restart", what), 1);
@@ -615,15 +735,9 @@ module mrm_tests_restart
   endtask
 
   // ---------------------------------------------------------------------------
-  // Sweep over the cycles of one update
+  // Set-up and the reference start
   // ---------------------------------------------------------------------------
-  task automatic sweep(input place_e place);
-    int first;
-    int last;
-
-    first = arg_int("FIRST_LEAD", 0);
-    last  = arg_int("LAST_LEAD", ACCEPT_TO_DUTY + 1);
-
+  task automatic prepare();
     tb.u_lib.set_defaults();
     tb.u_lib.n_phase = NPHASE;
     tb.u_lib.ss_step = SS_STEP_TEST;
@@ -647,19 +761,102 @@ module mrm_tests_restart
     ref_status = run_status;
     ref_duty   = run_duty;
     rail_off("first start after reset");
+  endtask
 
-    for (int lead = first; lead <= last; lead++) sweep_point(place, lead);
-
+  task automatic conclude();
     give_error_port();
     tb.u_axi.zero_delay = 0;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Sweep over the cycles of one update
+  // ---------------------------------------------------------------------------
+  task automatic sweep(input place_e place);
+    int first;
+    int last;
+
+    first = arg_int("FIRST_LEAD", 0);
+    last  = arg_int("LAST_LEAD", ACCEPT_TO_DUTY + 1);
+    prepare();
+    for (int lead = first; lead <= last; lead++) sweep_point(place, lead);
+    conclude();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stop from CLOSED, restart and no sample until the phases are ON
+  // ---------------------------------------------------------------------------
+  task automatic no_sample();
+    string what;
+    data_t status;
+    data_t duty;
+    data_t ff;
+    bit on;
+    int polls;
+    longint off_cycle;
+    longint on_at;
+    longint stop_at;
+
+    what = "CLOSED, restart with no sample";
+    prepare();
+
+    rail_on();
+    soft_start(what, 1);
+    closed_fill(what);
+
+    // A stale duty this large would give pulses well above MIN_ON
+    tb.u_lib.rd(A_DUTY, duty);
+    tb.u_lib.rd(A_FF, ff);
+    check(int'(duty[15:0]) > int'(ff[23:9]), $sformatf(
+          "%s: DUTY %0d before the stop, expected above half of Vout / Vin (%0d)", what,
+          duty[15:0], ff[23:9]));
+
+    // Stop between updates and restart as soon as the loop is OFF
+    @(negedge i_clk);
+    stop_at = now();
+    arm();
+    regs_start();
+    tb.u_lib.wr(A_CTRL, tb.u_lib.ctrl_word(0));
+    while (off_at < 0 && now() < stop_at + 20) @(negedge i_clk);
+    check(off_at >= 0, $sformatf("%s: loop not OFF within 20 cycles of the RAIL_EN write", what));
+    off_cycle = off_at;
+    watch_start(WATCH_WAIT, off_cycle + OUT_SETTLE);
+    tb.u_lib.wr(A_CTRL, tb.u_lib.ctrl_word(1));
+
+    // Phases back ON in WAIT, then held there for several master periods
+    polls = 0;
+    do begin
+      tb.u_lib.wait_cycles(ON_POLL);
+      phases_on(on);
+      polls++;
+    end while (!on && polls < ON_POLLS_MAX);
+    check(on, $sformatf("%s: phases not ON %0d cycles after the stop", what, now() - off_cycle));
+    on_at = now();
+    tb.u_lib.wait_cycles(HOLD_PERIODS * tb.u_lib.period);
+    tb.u_lib.rd(A_STATUS, status);
+    check(loop_of(status) == ST_WAIT && !status[STATUS_FAST], $sformatf(
+          "%s: %s with the phases ON and no sample, expected WAIT", what, status_text(status)));
+    expect_zero_reports($sformatf("%s, phases ON in WAIT", what));
+    phases_on(on);
+    check(on, $sformatf("%s: phases not ON at the end of the hold", what));
+    watch_end($sformatf("%s, phases ON in WAIT", what), now());
+    regs_end($sformatf("%s, phases ON in WAIT", what));
+    note($sformatf("%s: loop OFF in cycle %0d, phases ON by %0d, no sample up to %0d", what,
+                   off_cycle, on_at, now()));
+
+    // Samples again, a soft start as after reset and the rail off
+    soft_start($sformatf("%s, samples again", what), 1);
+    compare_with_reference($sformatf("%s, samples again", what));
+    rail_off(what);
+    conclude();
+  endtask
+
   task automatic run(input string name);
     case (name)
-      "restart_open":     sweep(PLACE_OPEN);
-      "restart_handover": sweep(PLACE_HANDOVER);
-      "restart_closed":   sweep(PLACE_CLOSED);
-      default:            check(0, $sformatf("unknown restart test %s", name));
+      "restart_open":      sweep(PLACE_OPEN);
+      "restart_handover":  sweep(PLACE_HANDOVER);
+      "restart_closed":    sweep(PLACE_CLOSED);
+      "restart_no_sample": no_sample();
+      default:             check(0, $sformatf("unknown restart test %s", name));
     endcase
   endtask
 

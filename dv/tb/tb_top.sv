@@ -247,7 +247,7 @@ module tb;
       "fp_release":        return 900_000;
       "skip_add":          return 700_000;
       "skip_two":          return 400_000;
-      "restart_open", "restart_handover", "restart_closed": return 500_000;
+      "restart_open", "restart_handover", "restart_closed", "restart_no_sample": return 500_000;
       default:        return 100_000;
     endcase
   endfunction
