@@ -417,21 +417,49 @@ A cause clear within two cycles of a ready fall     ``top_fault_stuck_clear_edge
 Rail restart with an SS_OPEN update in flight       ``top_restart_open``
 Rail restart with the hand-over update in flight    ``top_restart_handover``
 Rail restart with a CLOSED update in flight         ``top_restart_closed``
+Rail restart with the phases ON in WAIT             ``top_restart_no_sample``
 ==================================================  ==============================  ========================
 
 The rail restart tests run two phases at SS_STEP 256, take over the error port
-and send one sample every 60 cycles. Each test repeats one update 20 times and
-stops the rail so that the loop turns OFF in a different cycle each time, from
-the accept cycle of the update to 19 cycles after it, one past the latency
-limit of the duty (Block Specification, section 5.1). RAIL_EN is set again 5
-cycles after it clears, and no sample is sent for the next 1500 cycles. STATUS
-must then read WAIT with no phase switching, the phases must be in OFF_WAIT
-with their enables low, every phase output must be TRI, and DUTY must read 0
-when the update was interrupted. The soft start that follows must match the
-first start after reset update for update, from the open-ramp duty at
-r = SS_STEP through the hand-over to CLOSED, and the C reference model checks
-every update. The CLOSED update is taken with raw errors of -1 to -4 in the
-output-rule window.
+and send one sample every 60 cycles. The first three repeat one update 20
+times and stop the rail so that the loop turns OFF in a different cycle each
+time, from the accept cycle of the update to 19 cycles after it, one past the
+latency limit of the duty (Block Specification, section 5.1). RAIL_EN is set
+again 5 cycles after it clears, and no sample is sent for the next 1500
+cycles. STATUS must then read WAIT with no phase switching, the phases must be
+in OFF_WAIT with their enables low and every phase output must be TRI. DUTY,
+COMP_U and COMP_I must read 0 at the start and at the end of that window,
+whether the update was interrupted, accepted in OFF or given before the stop.
+
+``top_restart_no_sample`` stops the rail from CLOSED between two updates, with
+DUTY above half of Vout / Vin, and sets RAIL_EN again as soon as the loop is
+OFF. No sample is sent until both phases read ON in PHASE_STATUS and 8 master
+periods have passed. STATUS must then read WAIT, DUTY, COMP_U and COMP_I must
+read 0, and every phase output must be TRI from 3 cycles after the stop up to
+the accept cycle of the sample that starts the open ramp, so no phase goes
+HIGH in WAIT. The DPWM checker takes the duty register as zero after every
+OFF cycle in which no duty is given, and so checks the on-counts of the
+phases ON in WAIT against D = 0.
+
+In all four tests the duty register, u, I and ``o_ss_skip`` are also read
+inside the block in every cycle from the first OFF cycle until samples are
+sent again (Block Specification, section 5.5). The expected values are listed
+below.
+
+============================================  ==================================  ==============
+Cycle                                         D, u and I                          ``o_ss_skip``
+============================================  ==================================  ==============
+First OFF cycle without a duty                Held from the cycle before          Low
+First OFF cycle with the duty of an update    Duty and reports of that update in  Low
+                                              the C reference model
+Every later cycle                             Zero                                Low
+============================================  ==================================  ==============
+
+After the restart the soft start must match the first start after reset
+update for update, from the open-ramp duty at r = SS_STEP through the
+hand-over to CLOSED, and the C reference model checks every update. The
+CLOSED updates are taken with raw errors of -1 to -4 in the output-rule
+window.
 
 6 Design-Review Findings
 ========================
