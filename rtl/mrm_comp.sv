@@ -342,6 +342,7 @@ module mrm_comp
   logic closed_mode;
   logic closed_ok;
   logic tstep_load;
+  logic loop_off;
 
   mrm_comp_start u_start (
       .i_clk         (i_clk),
@@ -381,6 +382,7 @@ module mrm_comp
   );
 
   assign o_loop_state = loop_state;
+  assign loop_off = (loop_state == LOOP_OFF);
 
   // The law runs in SS_CLOSED and CLOSED, and a rail stop blocks its writes
   assign closed_mode = (mode == LOOP_SS_CLOSED) || (mode == LOOP_CLOSED);
@@ -576,7 +578,7 @@ module mrm_comp
       .i_rst_n    (i_rst_n),
       .i_step     (step_r),
       .i_mode     (mode),
-      .i_law      (closed_mode),
+      .i_off      (loop_off),
       .i_closed_ok(closed_ok),
       .i_clear    (state_clear),
       .i_handover ((mode == LOOP_SS) && handover && !stopped),
@@ -622,7 +624,8 @@ module mrm_comp
   assign duty_ss = (ss_full > (COMP_PROD_W - SS_SHIFT)'(duty_max_r)) ? duty_max_r :
       ss_full[DUTY_W-1:0];
 
-  // An update cut short by a rail stop gives zero
+  // An update cut short by a rail stop gives zero. OFF holds D at zero, also
+  // over the duty of an update that ends in the same cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       duty_r       <= '0;
@@ -639,6 +642,9 @@ module mrm_comp
         end else begin
           duty_r <= '0;
         end
+      end
+      if (loop_off) begin
+        duty_r <= '0;
       end
     end
   end
@@ -719,6 +725,26 @@ module mrm_comp
   a_fast_prompt :
   assert property ((step_r == comp_step_t'(COMP_STEP_E)) && fast_next && closed_ok &&
       (mode == LOOP_CLOSED) && i_rail_run |=> o_fast);
+
+  // Rail stop
+  logic interrupted_r;
+  logic stop_zero;
+
+  // OFF in a cycle after the accept of the update in flight
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || accept) begin
+      interrupted_r <= 1'b0;
+    end else if (loop_off) begin
+      interrupted_r <= 1'b1;
+    end
+  end
+
+  assign stop_zero = (o_duty == '0) && (o_u == '0) && (o_integ == '0);
+
+  a_off_zero :
+  assert property ($past(loop_off) && !o_duty_valid |-> stop_zero);
+  a_cut_zero :
+  assert property (o_duty_valid && interrupted_r |-> stop_zero);
 `endif
 
 endmodule

@@ -10,7 +10,7 @@ module mrm_comp_law
     // Update in flight
     input  comp_step_t               i_step,
     input  loop_state_e              i_mode,
-    input  logic                     i_law,
+    input  logic                     i_off,
     input  logic                     i_closed_ok,
     input  logic                     i_clear,
     input  logic                     i_handover,
@@ -320,10 +320,11 @@ module mrm_comp_law
         shift_r     <= 1'b0;
       end
 
-      // Every update shows the u and I of its law, even one cut short by a rail stop
+      // Reports of the law, zero outside the closed states and from an update
+      // cut short by a rail stop
       if (i_step == comp_step_t'(COMP_STEP_DUTY)) begin
-        u_out_r     <= i_law ? u_new_r : '0;
-        integ_out_r <= i_law ? ufix_t'(integ_new_r >>> UI_SHIFT) : '0;
+        u_out_r     <= i_closed_ok ? u_new_r : '0;
+        integ_out_r <= i_closed_ok ? ufix_t'(integ_new_r >>> UI_SHIFT) : '0;
       end
 
       // Hand-over preset: the first closed update continues the applied duty
@@ -382,6 +383,12 @@ module mrm_comp_law
           end
           default: ;
         endcase
+      end
+
+      // OFF holds the reports at zero, also over an update that ends here
+      if (i_off) begin
+        u_out_r     <= '0;
+        integ_out_r <= '0;
       end
     end
   end
@@ -490,6 +497,13 @@ module mrm_comp_law
   ) && $stable(
       clamp_lo_r
   ));
+
+  // Reports
+  a_report_cut :
+  assert property ((i_step == comp_step_t'(COMP_STEP_DUTY)) && !i_closed_ok |=>
+      (u_out_r == '0) && (integ_out_r == '0));
+  a_report_off :
+  assert property (i_off |=> (u_out_r == '0) && (integ_out_r == '0));
 `endif
 
 endmodule

@@ -413,7 +413,11 @@ module mrm_dpwm
       prod_period_r <= RST_PERIOD;
       prod_phase_r  <= '0;
     end else begin
-      if (i_duty_valid) begin
+      // The compensator clears D in OFF without a duty strobe, so the copy
+      // follows it there
+      if (i_loop_state == LOOP_OFF) begin
+        duty_r <= '0;
+      end else if (i_duty_valid) begin
         duty_r <= i_duty;
       end
       turn_r        <= turn_r + 1'b1;
@@ -780,6 +784,10 @@ module mrm_dpwm
         (master_cnt_r == period_t'(PERIOD_MIN / NPH - 2)) && (j < n_act_r) |->
         (offset_r[j] > offset_r[j-1]) && (offset_r[j] < period_r));
   end
+
+  // No duty from before a rail stop
+  a_duty_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rail_off |=> (duty_r == '0));
 `endif
 
 endmodule
