@@ -1564,7 +1564,10 @@ module tb_comp;
   // The rail stops in the accept cycle of an update or in one of the cycles
   // after it, while the update is under way, and runs again 1 or 6 cycles
   // later. The loop must then wait in WAIT for a sample that meets its rule,
-  // and that sample must start the open ramp from zero.
+  // and that sample must start the open ramp from zero. D, u and I read zero
+  // from the cycle after the first OFF cycle until an update writes them, and
+  // an update with OFF in a cycle after its accept and before its duty gives
+  // zero for all three.
   localparam int STOP_OFFSETS = SAMPLE_SPACING;
   localparam int STOP_OPEN_UPDATES = 2;
   localparam int STOP_CLOSED_UPDATES = 18;
@@ -1572,6 +1575,8 @@ module tb_comp;
   localparam int STOP_START_AT = 70;
   localparam int STOP_LIMIT = STOP_START_AT + DUTY_LATENCY + SETTLE;
   localparam int STOP_OFF_CYCLES[2] = '{1, 6};
+  localparam int STOP_QUIET = 4000;
+  localparam int STOP_QUIET_OFF = 5;
 
   typedef enum int {
     STOP_IN_OPEN,
@@ -1596,11 +1601,19 @@ module tb_comp;
     end_cycle();
   endtask
 
-  // Rail off, no droop, a designed bank, valid FF and RV, then the rail runs
+  task automatic check_stop_zero(string what);
+    check({what, ": duty"}, longint'(duty), 0);
+    check({what, ": u"}, longint'(u_value), 0);
+    check({what, ": integrator"}, longint'(integ), 0);
+  endtask
+
+  // Rail off, no droop, a designed bank, valid FF and RV, then the rail runs.
+  // The loop is OFF from cycle 1 at the latest.
   task automatic stop_prepare();
     for (int n = 0; n < 48; n++) begin
       step();
       check_outputs();
+      if (n >= 2) check_stop_zero("rail off ahead of a run");
       idle_inputs();
       rail_run = 1'b0;
       if (n == 30) begin
@@ -1647,26 +1660,11 @@ module tb_comp;
     return (d > longint'(cfg.duty_max)) ? longint'(cfg.duty_max) : d;
   endfunction
 
-  task automatic stop_run(stop_origin_e origin, int offset, int off_cycles);
-    int          updates;
-    int          raw;
-    bit          started;
-    loop_state_e state_expected;
-    bit          handover;
-    string       what;
-    longint      failed_before = failed;
-
-    what = $sformatf(
-        "rail stop %0d cycles after the accept, %s, off %0d cycles",
-        offset,
-        origin.name(),
-        off_cycles
-    );
-    stop_prepare();
-
-    // Updates ahead of the one that the stop hits. The closed loop fills its
-    // window with small errors.
-    updates = (origin == STOP_IN_CLOSED) ? STOP_CLOSED_UPDATES : STOP_OPEN_UPDATES;
+  // Updates ahead of the stop. The closed loop fills its window with small
+  // errors.
+  task automatic stop_fill(stop_origin_e origin);
+    int updates = (origin == STOP_IN_CLOSED) ? STOP_CLOSED_UPDATES : STOP_OPEN_UPDATES;
+    int raw;
     for (int n = 0; n < updates || cycle < next_sample - 1;) begin
       if (cycle + 1 >= next_sample && n < updates) begin
         if (origin == STOP_IN_CLOSED) raw = (n == 0) ? 0 : -range(1, 4);
@@ -1678,6 +1676,28 @@ module tb_comp;
         stop_tick(1'b0, 0);
       end
     end
+  endtask
+
+  task automatic stop_run(stop_origin_e origin, int offset, int off_cycles);
+    int          raw;
+    bit          started;
+    loop_state_e state_expected;
+    bit          handover;
+    string       what;
+    longint      failed_before = failed;
+    int          duty_at;
+    longint      hit_duty;
+    longint      hit_u;
+    longint      hit_integ;
+
+    what = $sformatf(
+        "rail stop %0d cycles after the accept, %s, off %0d cycles",
+        offset,
+        origin.name(),
+        off_cycles
+    );
+    stop_prepare();
+    stop_fill(origin);
     state_expected = (origin == STOP_IN_CLOSED) ? LOOP_CLOSED : LOOP_SS;
     check($sformatf("%s: state before the stop", what), mrm_ref_comp_get("state"),
           longint'(state_expected));
@@ -1689,9 +1709,24 @@ module tb_comp;
       default:          raw = -range(1, 4);
     endcase
     started = 1'b0;
+    duty_at = -1;
     for (int n = 0; n <= STOP_LIMIT; n++) begin
       step();
       check_outputs();
+
+      // The loop is OFF from cycle offset + 1. The update is interrupted when
+      // that is before its duty, and otherwise keeps its duty and reports in
+      // the cycle of its duty.
+      if (duty_valid && duty_at < 0 && n <= DUTY_LATENCY) begin
+        duty_at = n;
+        if (offset + 1 < n) begin
+          check_stop_zero($sformatf("%s: interrupted update", what));
+        end else begin
+          check($sformatf("%s: duty of the update", what), longint'(duty), hit_duty);
+          check($sformatf("%s: u of the update", what), longint'(u_value), hit_u);
+          check($sformatf("%s: integrator of the update", what), longint'(integ), hit_integ);
+        end
+      end
 
       // WAIT from the cycle after the restart until the duty of the first
       // update that meets the WAIT rule, SS_OPEN with that duty
@@ -1705,6 +1740,7 @@ module tb_comp;
         check($sformatf("%s: WAIT after the restart", what), longint'(loop_state),
               longint'(LOOP_WAIT));
       end
+      if (n >= offset + 2 && !started) check_stop_zero($sformatf("%s: after the stop", what));
 
       idle_inputs();
       rail_run = !(n >= offset && n < offset + off_cycles);
@@ -1725,6 +1761,11 @@ module tb_comp;
       if (n == STOP_START_AT) stop_ramp_step = first_ramp_duty();
       end_cycle();
 
+      if (n == 0) begin
+        hit_duty  = mrm_ref_comp_get("duty");
+        hit_u     = mrm_ref_comp_get("u");
+        hit_integ = mrm_ref_comp_get("i");
+      end
       if (n == 0 && origin == STOP_IN_HANDOVER) begin
         handover = mrm_ref_comp_get("handover") != 0;
         check_true($sformatf("%s: the update is the hand-over update", what), handover);
@@ -1735,6 +1776,7 @@ module tb_comp;
       end
     end
     check_true($sformatf("%s: duty of the first update after the restart seen", what), started);
+    check_true($sformatf("%s: duty of the update seen", what), duty_at >= 0);
     next_sample = cycle + 30;
     stop_runs++;
     if (failed > failed_before) begin
@@ -1755,6 +1797,48 @@ module tb_comp;
     end
     $display("rail stops in flight: %0d runs, stops 0 to %0d cycles after the accept, %0d failed",
              stop_runs, STOP_OFFSETS - 1, stop_runs_failed);
+  endtask
+
+  // A stop from CLOSED between updates, a restart STOP_QUIET_OFF cycles later
+  // and no sample for STOP_QUIET cycles. D was not zero before the stop and
+  // must read zero from cycle 2, until a sample starts the open ramp.
+  task automatic stop_closed_quiet();
+    string  what = "rail stop from CLOSED and no sample after the restart";
+    longint failed_before = failed;
+    bit     started = 1'b0;
+    longint ramp_step = 0;
+
+    stop_prepare();
+    stop_fill(STOP_IN_CLOSED);
+    check({what, ": state before the stop"}, mrm_ref_comp_get("state"), longint'(LOOP_CLOSED));
+    check_true({what, ": duty before the stop is not zero"}, duty != '0);
+
+    for (int n = 0; n <= STOP_QUIET + DUTY_LATENCY + SETTLE; n++) begin
+      step();
+      check_outputs();
+      if (n > STOP_QUIET && duty_valid && !started) begin
+        started = 1'b1;
+        check({what, ": first update after the restart gives the first ramp step"}, longint'(duty),
+              ramp_step);
+      end else if (n > STOP_QUIET_OFF && !started) begin
+        check({what, ": WAIT after the restart"}, longint'(loop_state), longint'(LOOP_WAIT));
+      end
+      if (n >= 2 && !started) check_stop_zero(what);
+
+      idle_inputs();
+      rail_run = n >= STOP_QUIET_OFF;
+      if (n == STOP_QUIET) begin
+        err_valid = 1'b1;
+        err_raw   = -10'sd512;
+        err_filt  = -16'sd32768;
+        ramp_step = first_ramp_duty();
+      end
+      end_cycle();
+    end
+    check_true({what, ": duty of the first update after the restart seen"}, started);
+    next_sample = cycle + 30;
+    $display("%s: %0d cycles in WAIT, %0d failed", what, STOP_QUIET - STOP_QUIET_OFF,
+             failed - failed_before);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1880,6 +1964,7 @@ module tb_comp;
     low_hold();
     droop_filter();
     stop_in_flight();
+    stop_closed_quiet();
 
     repeat (SETTLE + 2) begin
       step();
