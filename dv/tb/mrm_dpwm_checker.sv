@@ -592,7 +592,9 @@ module mrm_dpwm_checker
                 "slot %0d bias integrator %0d, model %0d", j, u_dpwm.bias_acc_r[j], bias_acc_r[j]));
       end
       bias_step();
-      if (i_duty_valid) duty_reg_r = int'(i_duty);
+      // The duty copy follows D, which the compensator clears in OFF
+      if (i_loop_state == LOOP_OFF) duty_reg_r = 0;
+      else if (i_duty_valid) duty_reg_r = int'(i_duty);
 
       // Period register and count latched at the wrap
       if (wrap_check_r) begin

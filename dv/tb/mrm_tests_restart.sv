@@ -170,10 +170,10 @@ module mrm_tests_restart
   // ---------------------------------------------------------------------------
   // Phase outputs while the loop waits
   // ---------------------------------------------------------------------------
-  // The duty register keeps its value through OFF, so the tests send samples
-  // in WAIT before the phases are ON, each giving D = 0, and no phase may then
-  // leave TRI in WAIT. In the quiet window after a stop the enables stay low
-  // for OFF_MIN as well.
+  // The duty register reads zero from the cycle after the first OFF cycle,
+  // and every sample in WAIT before the phases are ON gives D = 0, so no phase
+  // may leave TRI in WAIT. In the quiet window after a stop the enables stay
+  // low for OFF_MIN as well.
   watch_e      watch_mode = WATCH_NONE;
   longint      watch_from = 0;
   int unsigned watch_cycles = 0;
@@ -457,7 +457,7 @@ module mrm_tests_restart
   // again RESTART_GAP cycles later.
   task automatic stop_and_restart(input int raw, input int lead, output longint accept,
                                   output longint off_cycle, output longint duty_cycle,
-                                  output int model_duty, output int model_state);
+                                  output int model_state);
     longint base;
     longint s;
     longint stop_call;
@@ -474,12 +474,10 @@ module mrm_tests_restart
     late       = 0;
     arm();
     fork
-      // The model has taken the sample one cycle after the accept, and has not
-      // yet seen its duty, so it still gives the duty of an uninterrupted update
+      // The model has taken the sample one cycle after the accept
       begin
         strobe_in(s, raw);
         wait_until(accept + 1);
-        model_duty  = int'(mrm_ref_comp_get("duty"));
         model_state = int'(mrm_ref_comp_get("used_state"));
       end
       begin
@@ -509,7 +507,7 @@ module mrm_tests_restart
           "duty %0d cycles after the accept, limit %0d", duty_cycle - accept, ACCEPT_TO_DUTY));
   endtask
 
-  task automatic quiet_window(input string what, input longint off_cycle, input int duty_exp);
+  task automatic quiet_window(input string what, input longint off_cycle);
     data_t status;
     data_t data;
     longint finish;
@@ -519,8 +517,8 @@ module mrm_tests_restart
     finish = off_cycle + QUIET;
     watch_start(WATCH_QUIET, off_cycle + OUT_SETTLE);
     tb.u_lib.rd(A_DUTY, data);
-    check(int'(data[15:0]) == duty_exp, $sformatf(
-          "%s: DUTY %0d after the restart, expected %0d", what, data[15:0], duty_exp));
+    check(int'(data[15:0]) == 0, $sformatf(
+          "%s: DUTY %0d after the restart, expected 0", what, data[15:0]));
     for (int p = 0; p < NPHASE; p++) begin
       tb.u_lib.rd(A_PHASE_STATUS_BASE + addr_t'(4 * p), data);
       check(int'(data[2:0]) == PHASE_OFF_WAIT && !data[PHASE_ENABLE], $sformatf(
@@ -557,9 +555,7 @@ module mrm_tests_restart
     int raw;
     int fails;
     int checked;
-    int model_duty;
     int model_state;
-    int duty_exp;
     bit interrupted;
     longint accept;
     longint off_cycle;
@@ -586,7 +582,7 @@ module mrm_tests_restart
     end
 
     // Stop with the update in flight, restart, no sample
-    stop_and_restart(raw, lead, accept, off_cycle, duty_cycle, model_duty, model_state);
+    stop_and_restart(raw, lead, accept, off_cycle, duty_cycle, model_state);
     if (lead == 0)
       check(model_state == MODEL_OFF, $sformatf(
             "%s: model state %0d at the accept, expected OFF", what, model_state));
@@ -597,11 +593,10 @@ module mrm_tests_restart
       check(model_state == MODEL_SS_OPEN, $sformatf(
             "%s: model state %0d at the accept, expected SS_OPEN", what, model_state));
     interrupted = off_cycle > accept && (duty_cycle < 0 || off_cycle < duty_cycle);
-    duty_exp = interrupted ? 0 : model_duty;
     kind = "update not interrupted";
     if (interrupted) kind = "interrupted";
     else if (off_cycle == accept) kind = "update in OFF";
-    quiet_window(what, off_cycle, duty_exp);
+    quiet_window(what, off_cycle);
 
     // Samples again, a soft start as after reset and the rail off
     soft_start($sformatf("%s, after the restart", what), 1);

@@ -1248,7 +1248,9 @@ module tb_dpwm;
         check_waveform(p, member_prev[p]);
       end
       if (sweep_on) sweep_account();
-      if (q_duty_valid) m_dreg = int'(q_duty);
+      // The duty copy follows D, which the compensator clears in OFF
+      if (q_loop_state == LOOP_OFF) m_dreg = 0;
+      else if (q_duty_valid) m_dreg = int'(q_duty);
     end
 
     // Slot integrators against the model, then the candidates of this cycle
