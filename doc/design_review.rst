@@ -430,3 +430,52 @@ RT8    The first wording of the interrupt sentence was wrong when   low       Re
        another enabled cause is set, and "never returns to the
        usable set" was too strong
 =====  ===========================================================  ========  ===========================================================  ==================================
+
+11 Duty and Reports at a Rail Stop
+==================================
+
+The duty register was written only by updates, so after a rail stop and a
+restart with no error sample, phases that returned to ON in WAIT were pulsed
+with the CLOSED duty from before the stop, and the u report kept the value of
+an interrupted update. The revised section 5.5 of the Block Specification
+holds D, the reports and the skip flag at zero in OFF, and the copy of D
+that the DPWM keeps for its on-count pipeline follows it. One reviewer with no
+part in it read the requirements and the first revision (RD), and a second
+reviewer read the revision that answered those findings (RE), both before
+the RTL. The findings are listed below.
+
+=====  ===========================================================  ========  ===========================================================  ==================================
+No.    Failing case                                                 Severity  Fix                                                          Covered by
+=====  ===========================================================  ========  ===========================================================  ==================================
+RD1    DUTY, COMP_U and COMP_I kept values from before the stop in  medium    D, the reported u and I and the skip flag are set to zero    ``comp``, ``top_restart_*``
+       OFF, and the cycle of the clear was undecided, so a                    at the end of every OFF cycle, an interrupted update
+       register check could not be written                                    reports zero, and all of them appear in the cycle of the
+                                                                              duty strobe
+RD2    "A restart never applies a duty from before the stop"        low       The zeroing of RD1 leaves D from before the stop only in     ``top_restart_*``
+       rested on a bound on how fast a phase returns that the                 the first OFF cycle, when every enable has already fallen
+       section does not give
+RD3    Back-to-back accepts in WAIT seemed to starve the clear, so  medium    None needed. A sample is accepted only with no update in     ``comp``, ``top_restart_*``
+       that a new soft start could begin with the ramp of the last            flight, so the clear comes at the latest at the end of that
+       one                                                                    accept cycle, and the text now says that the update reads
+                                                                              the cleared variables
+RD4    The rest of the clear was untimed, and whether the clear     low       The text states that the clear raises no duty strobe and     ``comp``, ``top_restart_*``
+       raises a duty strobe or clears the skip flag was not given             that the skip flag is low in every OFF cycle
+RD5    D = 0 in WAIT was not tied to the rule of the DPWM, so       low       The text ties it to the carry rows and to skip mode outside  ``top_restart_*``
+       phases ON in WAIT could sink a pre-charged output or pulse             CLOSED, so those phases stay TRI
+       it
+RE1    The cycle in which D and the reports take a new value was    medium    D and the reports are added to that list, and they read      ``comp``, ``top_restart_*``
+       not in the list of what appears with the duty strobe, so               zero from the cycle after the first OFF cycle
+       "keeps its D" and the zeroing met at one edge
+RE2    "OFF holds the fast path at zero" seemed to leave a fast     medium    None needed. The fast path runs only in CLOSED, and the      Not covered by a test of a stop
+       path from before the stop forcing phases in WAIT                       first paragraph now says so and speaks of clearing the loop  during the fast path
+                                                                              variables
+RE3    Whether an update accepted in the cycle of the clear reads   low       The text states that it does, which the ramp of a first      ``comp``, ``top_restart_*``
+       the cleared variables did not follow from the stated timing            open-ramp update, taken from zero, and the later reads of
+                                                                              the other variables give
+RE4    "Phases ON in WAIT stay TRI" ignored the overvoltage hold    low       Reworded to "unless protection holds them LOW"               Not covered by a test
+RE5    Whether the skip flag of an update whose strobe falls in     low       The skip flag is low in every OFF cycle                      ``top_restart_*``, which never
+       OFF is set was not given                                                                                                            stop with the flag set
+RE6    An update accepted in the last OFF cycle was not classified  low       An update follows the rules of the loop state of its accept  ``model_ref``
+                                                                              cycle, so it gives D = 0 and writes nothing back, and the
+                                                                              soft-start count starts in WAIT
+=====  ===========================================================  ========  ===========================================================  ==================================

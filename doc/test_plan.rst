@@ -114,7 +114,15 @@ Error and Vin filters           ``sense_volt``,
 
 The compensator features of section 5 of the Block Specification are covered
 as below. ``comp`` runs random updates with rail cycling, stale FF, dropped
-samples and bank requests against the C reference model.
+samples and bank requests against the C reference model. It also stops the
+rail in each of the 24 cycles from the accept of an SS_OPEN update, a
+hand-over update and a CLOSED update, restarts it after 1 or 6 cycles, and
+checks that the loop stays in WAIT until a sample meets the WAIT rule, that
+the next soft start begins at the first ramp step, and that D and the
+reported u and I read zero from the cycle after the first OFF cycle, with an
+interrupted update giving zero for all three. One more case stops the rail
+from CLOSED between updates and sends no sample for 4,000 cycles after the
+restart, in which D must stay zero.
 
 ==============================  ==================================  ================================
 Feature                         Tests                               Cover points
@@ -138,7 +146,8 @@ end                             ``top_rl3_prebias_*``,
 Loop states, soft start         ``comp``, ``top_loop_fixed_1`` to   ``c_loop_soft_start``,
                                 ``top_loop_fixed_3``,               ``c_loop_closed``,
                                 ``top_precharge_start``,            ``c_loop_stop_closed``,
-                                ``top_skip_soft_start``             ``c_ss_skip``
+                                ``top_skip_soft_start``,            ``c_ss_skip``
+                                ``top_restart_*``
 Fast path                       ``comp``, ``top_nohint_step``,      ``c_fast_entry``
                                 ``top_shed_fast``,
                                 ``top_fp_release_*``
