@@ -478,19 +478,23 @@ also list weaknesses that no failing test line shows.
 
 ## Release
 
-The regulator is at release 1.2. Every feature of the requirements is built.
-This release carries short on-counts in forced conduction as well as in
-diode emulation, so the duty reaches zero and a 240 to 120 A release no
-longer ends in OV. It adds the low-pass filter of the load-line droop (LL_K,
-with the smallest time constant and the recommended settings in the Block
-Specification, section 5.10), the output-rule flag taken from a 16-update
-mean of the error against a margin that follows the load pulse (SKIP_K), the
-end of the closed ramp on that flag, the bank change that moves only the DC
-part of P, and the phase current ramp with the balance loop off. The skip-mode
-bias of release 1.1 is gone, and every test that passed at release 1.1 passes.
-The targets it misses are the known issues above, each with its measured
-figure. `make pnr`, `make equiv` and `make gls` were run on the release 1.2
-RTL with the stop and ready-stuck mends and are not part of CI.
+The regulator is at release 1.2.1. Every feature of the requirements is
+built. Short on-counts are carried in forced conduction as well as in diode
+emulation, so the duty reaches zero and a 240 to 120 A release does not end in
+OV. The load-line droop passes a low-pass filter (LL_K, with the smallest time
+constant and the recommended settings in the Block Specification, section
+5.10), the output-rule flag is taken from a 16-update mean of the error
+against a margin that follows the load pulse (SKIP_K), the closed ramp ends on
+that flag, a bank change moves only the DC part of P, and the phase current
+ramps with the balance loop off. A rail stop with an update in flight leaves
+the loop in WAIT until a new sample meets its rule, and OFF holds the duty, the
+u and I reports and the skip flag at zero, so a restart always begins from a
+cleared state (Block Specification, section 5.5). A stage that keeps ready high
+after its enable falls keeps its READY_STUCK cause for as long as it does
+(Block Specification, section 8.2). Every test that passed at release 1.1
+passes. The targets it misses are the known issues above, each with its
+measured figure. `make pnr`, `make equiv` and `make gls` were run on the
+release 1.2.1 RTL and are not part of CI.
 
 The DPC is at release 1.0. Every unit and feature of its specification is in
 RTL, wired into `mrm_dpc_top` and tested there against its C model and plant,
