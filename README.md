@@ -281,44 +281,39 @@ on a clean clone of this release.
 | Line coverage of the regulator's RTL after exclusions, whole test list | at least 90% | 99.6% (2770 of 2780) | `make coverage` |
 | Branch coverage of the regulator's RTL after exclusions | at least 90% | 98.8% (1198 of 1212) | `make coverage` |
 | Cover points of the test plan | every one hit | 76 of 76 | `make coverage` |
-| Synthesis at 2.78 ns, ASAP7 slow corner, by the tool's layout estimate | no negative slack | missed by the estimate: -10 ps, 84,724 cells, 15,429 registers, 12,181 um2 (see known issues) | `make synth` |
+| Synthesis at 2.78 ns, ASAP7 slow corner, by the tool's layout estimate | no negative slack | +6 ps, 84,941 cells, 15,429 registers, 12,197 um2 | `make synth` |
 
 ### Layout of the regulator
 
 The whole regulator was laid out in one piece, with no reduction in size,
-from the release 1.2 RTL with two mends. The loop state of soft start no
-longer moves at the end of an update cut short by a rail stop, and a phase's
-ready-stuck report is held in OFF_WAIT until its ready is seen low. The
-figures below come from the routed layout of that RTL, timed after extraction
-at both corners, and from the gate-level simulations. WC is the slow corner
-(SS, 0.63 V, 100 C) and BC the fast one (FF, 0.77 V, 25 C). The mends change
-no file of the DPC, and the shared synchronizer only in a comment, so the DPC
-was not laid out again and its layout figures below are those of its
-unchanged RTL.
+from the RTL of release 1.2.1. The figures below come from the routed layout,
+timed after extraction at both corners, and from the gate-level simulations
+of the synthesized netlist. WC is the slow corner (SS, 0.63 V, 100 C) and BC
+the fast one (FF, 0.77 V, 25 C). The DPC has a layout of its own, described
+after its results below.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Setup slack at 2.78 ns, WC | no negative slack | +259.2 ps | `make pnr` |
-| Hold slack, WC | no negative slack | +51.4 ps | `make pnr` |
-| Setup slack, BC | no negative slack | +1018.5 ps | `make pnr` |
-| Hold slack, BC | no negative slack | +17.3 ps | `make pnr` |
-| Hold buffers inserted by the hold repair | reported only | 936 | `make pnr` |
-| Cells after layout | reported only | 90,748 logic cells (hold and clock buffers included), 104,366 tap and fill cells | `make pnr` |
-| Cell area, core and die | reported only | 12,728 um2 of cells, core 24,304 um2, die 25,627 um2 | `make pnr` |
-| Core utilization | reported only | 52.4% | `make pnr` |
-| Routing | no unrouted net, no router DRC violation | 98,158 signal nets, 0 unrouted, 0 violations | `make pnr` |
+| Setup slack at 2.78 ns, WC | no negative slack | +253.3 ps | `make pnr` |
+| Hold slack, WC | no negative slack | +44.6 ps | `make pnr` |
+| Setup slack, BC | no negative slack | +1015.5 ps | `make pnr` |
+| Hold slack, BC | no negative slack | +17.6 ps | `make pnr` |
+| Hold buffers inserted by the hold repair | reported only | 1,166 | `make pnr` |
+| Cells after layout | reported only | 91,459 logic cells (hold and clock buffers included), 105,342 tap and fill cells | `make pnr` |
+| Cell area, core and die | reported only | 12,776 um2 of cells, core 24,321 um2, die 25,658 um2 | `make pnr` |
+| Core utilization | reported only | 52.5% | `make pnr` |
+| Routing | no unrouted net, no router DRC violation | 98,810 signal nets, 0 unrouted, 0 violations | `make pnr` |
 | Slew, capacitance and fanout limits | no violation | 0 violations | `make pnr` |
 | Routed netlist against the RTL | proved equal | equivalent (exit 0) | `make pnr` |
 | `top_loop_fixed_1` on the synthesized netlist | passes | 521 checks passed | `make gls` |
 | Static accuracy on the synthesized netlist, `top_static_acc_1` (10.8 V, 5 to 240 A) | within 0.5 mV | -0.011 to +0.005 mV, 488 checks passed | `make gls` |
 | Control outputs after reset from X, synthesized netlist | never unknown | 433 checks passed | `make gls` |
 
-The port delays are now counted from a virtual clock at the estimated tree
-insertion, and the hold uncertainty is 10 ps instead of the 50 ps of setup
-(Implementation, section 2). The hold buffers were counted by the same layout
-script for each constraint set on the release 1.0 RTL, and once more on the
-release 1.1 RTL, the release 1.2 RTL and the release 1.2 RTL with the two
-mends.
+The port delays are counted from a virtual clock at the estimated tree
+insertion, and the hold uncertainty is 10 ps against the 50 ps of setup
+(Implementation, section 2). The table below gives the hold buffers counted
+by the same layout script for each constraint set on the release 1.0 RTL,
+and for the present set on the release 1.1, 1.2 and 1.2.1 RTL.
 
 | Constraints | Hold buffers | WC setup | BC hold | Layout logic cells |
 |---|---|---|---|---|
@@ -327,7 +322,7 @@ mends.
 | Virtual port clock and 10 ps hold uncertainty | 840 | +300.7 ps | +18.0 ps | 82,109 |
 | The same on the release 1.1 RTL | 855 | +229.2 ps | +16.7 ps | 83,110 |
 | The same on the release 1.2 RTL | 824 | +205.7 ps | +14.0 ps | 90,474 |
-| The same on the release 1.2 RTL with the stop and ready-stuck mends | 936 | +259.2 ps | +17.3 ps | 90,748 |
+| The same on the release 1.2.1 RTL | 1,166 | +253.3 ps | +17.6 ps | 91,459 |
 
 Most of the 12,498 buffers were not on port paths. They padded about 7,400
 short register-to-register paths (an enable mux feeding back into its own
@@ -336,19 +331,19 @@ and logic delay of such a path at the fast corner. The virtual port clock
 removed about 2,000 of them and the hold uncertainty the rest.
 
 The latest path at WC runs from `i_vin_data` into the Vin accumulator of the
-voltage sense unit, and the shortest at BC runs from a phase's ramp step in
-the DPWM into the adjustment register of its on-count multiplier. The
-gate-level tests ran on the synthesized netlist and passed the same numbers
-of checks as before the mends. The wall times below were measured in one run
-of `make pnr NPROC=4` and `make gls NPROC=4` on the RTL with the two mends,
-on 8 cores shared with other jobs.
+voltage sense unit, and the shortest at BC runs from the feedforward register
+of the compensator into the copy that its update reads (`make pnr`). The
+latest path of the synthesis estimate runs from the product register of the
+compensator to the flag that tells whether the P shift of a bank change fits
+its range (`make synth`). The wall times below were measured in one run of
+`make pnr NPROC=6` and `make gls NPROC=6` on 8 cores.
 
 | Step | Wall time |
 |---|---|
-| Synthesis | 26 s |
-| Layout, floorplan to GDS | 301 s |
-| Equivalence proof of the routed netlist | 82 s |
-| Gate-level tests (`make gls`, after synthesis) | 79 s |
+| Synthesis | 24 s |
+| Layout, floorplan to GDS | 193 s |
+| Equivalence proof of the routed netlist | 80 s |
+| Gate-level tests (`make gls`, after synthesis) | 76 s |
 
 ### DPC
 
@@ -458,7 +453,6 @@ also list weaknesses that no failing test line shows.
 | Re-ranking when a cause is cleared | Ranks follow the index order of the usable set (Block Specification, section 8.1), so clearing the cause of a lower-index phase that is still in OFF_WAIT moves every higher phase up one rank. In automatic mode the highest switching phase may then ramp out while the returned phase wakes, and the rail carries its load on one phase fewer for the wake latency (Design Review, RT4). A phase that rejoins at the lowest rank after the switching phases is not built. |
 | Stuck ready after a brief low | A stage whose synchronized ready is low for one cycle after its enable falls and then high again lets the phase reach OFF, so the stuck stage is reported as a wake timeout at its next wake, not as ready stuck (Design Review, RT6). |
 | Gate-level tests check the ports only | Under GATE_LEVEL the checker, the cover points and the latency and compensator comparisons are left out, so the netlist runs check Vout, settling, the status and telemetry reads and the fault causes. |
-| Synthesis estimate at 360 MHz | On the RTL with the stop and ready-stuck mends, synthesis estimates that the 2.78 ns clock is missed by 10 ps (0.4%), on the path from the low word of the hint timestamp in the register file to the gap register of the hint scheduler (`make synth`). Neither end of that path was changed by the mends, and the estimate was +7 ps before them. The routed layout meets the clock with +259.2 ps at WC (`make pnr`). A higher synthesis effort was not tried. |
 | Mutant M10 waived | Its equivalence proof ran past its time limit on a loaded machine since the short-pulse carry joined the DPWM channel, so it is waived with that reason (`dv/mutants/waivers.txt`). |
 | Soft-start timeout at the top level | No top-level test reaches SS_TIMEOUT. The compensator and protection benches and the formal proof of the causes cover it. |
 | CI time | One run of `.ci/run` on 8 cores took 53.5 minutes against the 30 minutes aimed at, and the coverage step alone set that time. The test list now runs 231 lines in the simulator and again in Verilator, and the Verilator builds of the two top-level testbenches took about 15 and 5 minutes on a loaded machine. A run on two cores was not timed. It is expected to take well over an hour and may not fit in the two hours that CI allows. |
@@ -489,8 +483,8 @@ end of the closed ramp on that flag, the bank change that moves only the DC
 part of P, and the phase current ramp with the balance loop off. The skip-mode
 bias of release 1.1 is gone, and every test that passed at release 1.1 passes.
 The targets it misses are the known issues above, each with its measured
-figure. `make pnr`, `make equiv` and `make gls` were run on the release 1.2
-RTL with the stop and ready-stuck mends and are not part of CI.
+figure. `make pnr`, `make equiv` and `make gls` were run on the present
+RTL and are not part of CI.
 
 The DPC is at release 1.0. Every unit and feature of its specification is in
 RTL, wired into `mrm_dpc_top` and tested there against its C model and plant,
