@@ -21,8 +21,8 @@ set_clock_uncertainty -hold  10 [get_clocks clk]
 set_clock_latency $tree_latency [get_clocks clk]
 
 # Port delays are referenced to a virtual clock that arrives as late as the
-# clock tree delivers clk to the registers (180 to 210 ps in the routed
-# block). Referenced to the ideal clock at the pin, the 50 ps minimum input
+# clock tree delivers clk to the registers, which in the routed block lies
+# between its slow and fast corner insertion delays. Referenced to the ideal clock at the pin, the 50 ps minimum input
 # delay fell short of the tree insertion by about 150 ps, so every path from
 # an input, i_rst_n included, was padded for hold. The latency is a source
 # latency because a virtual clock's network latency is dropped once the tree
