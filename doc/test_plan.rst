@@ -959,14 +959,14 @@ Unreachable               Divider state recovery, full-case   No input of the bl
 -----------
 
 The figures below were measured by ``make coverage`` with the exclusions
-applied, on the release 1.2 RTL. Lines and branches are counted once per source
+applied, on the release 1.2.1 RTL. Lines and branches are counted once per source
 position.
 
 ==============================  ==============  =======
 Figure                          Hit             Share
 ==============================  ==============  =======
-Lines                           2770 of 2780    99.6%
-Branches                        1198 of 1212    98.8%
+Lines                           2776 of 2786    99.6%
+Branches                        1203 of 1217    98.8%
 Cover points                    76 of 76        100.0%
 ==============================  ==============  =======
 

@@ -208,31 +208,27 @@ Both test runners start the longest lines first, from the run times in
 others. The table is written by `dv/tests/times.py` from the results of
 `make test` and `make test-verilator`, each run on its own, because under
 `.ci/run` a line's time includes its wait for a slot. Its figures come from a
-partial run on a loaded machine, and 89 lines have none yet. The Verilator
-builds leave the code that runs once unoptimized, which shortens the build of
-each testbench and changes neither the runs nor their coverage data.
+partial run on a loaded machine, and 96 of the 240 lines have no figure in
+either column. The Verilator builds leave the code that runs once
+unoptimized, which shortens the build of each testbench and changes neither
+the runs nor their coverage data.
 
-The release was timed in one run of `.ci/run` on a clean clone with an empty
-HOME on this 8-core machine, with no other job running, while all five steps
-still started together. It took 3,210 s (53.5 minutes), far past the half
-hour aimed at. The coverage step was the last to end and set that time.
+Release 1.2.1 was timed in one run of `.ci/run` on a clean clone with an
+empty HOME on this 8-core machine, with no other job running. It took 2,630 s
+(43.8 minutes), past the half hour aimed at. The formal proofs and their
+controls ran first, alone, and then the three other steps shared the run
+slots. The coverage step was the last to end and set that time.
 
 | Step | Wall time in that run | Result |
 |---|---|---|
-| `make lint`, `make elab` | about 15 s | passed |
-| `make formal` | 609 s | failed: both event-log proofs passed their 600 s limit |
-| `make formal-controls` | 474 s | passed, 9 of 9 |
-| `make mutants` | 1,469 s | passed, 44 killed, 15 proved equivalent, 1 waived |
-| `make test` | 2,493 s | passed, 205 lines, 26 known issues |
-| `make coverage` | 3,196 s | passed |
+| `make lint`, `make elab` | under 10 s | passed |
+| `make formal` | 214 s | passed, 19 of 19 |
+| `make formal-controls` | 56 s, beside `make formal` | passed, 9 of 9 |
+| `make mutants` | 1,103 s | passed, 44 killed, 15 proved equivalent, 1 waived |
+| `make test` | 1,928 s | passed, 240 lines, 214 passed, 26 known issues |
+| `make coverage` | 2,410 s | passed |
 
-The event-log proofs were slowed past their limit by the Verilator builds
-and the equivalence proofs that run outside the pool, so the formal steps now
-run first and alone. `make formal` alone then took 346 s on the same tree and
-passed 19 of 19, the event-log proofs in 333 s. The whole run in the present
-order, with the proofs first, was not timed, and neither was a run on two
-cores. Before the steps shared the cores, the release 1.1 run took about 43
-minutes, one step after another, on this machine while other jobs shared it.
+A run on two cores was not timed.
 
 The simulator, synthesis, layout and equivalence tools are named only in
 `tools/`, whose README gives their versions and the step each one runs.
@@ -278,8 +274,8 @@ on a clean clone of this release.
 | IMON strobe to the end of a pulse over the limit | at most 5 cycles, one truncation per over-limit strobe of the plant | 2 cycles, 7 of 7 on phase 7 | `make test` (`top_overload_*`, `top_imon_same_cycle`) |
 | Divider, exhaustive at 10 bits and 200,000 random full-width operands | q x d + r = a, r < d | no error | `make test` (`div_srt4`) |
 | Deliberate one-line faults of the regulator units (M01 to M30, test bugs applied to copies) | each caught by its test or proved equivalent, at most two waived | 22 caught, 7 proved equivalent, 1 waived (M10) | `make mutants` |
-| Line coverage of the regulator's RTL after exclusions, whole test list | at least 90% | 99.6% (2770 of 2780) | `make coverage` |
-| Branch coverage of the regulator's RTL after exclusions | at least 90% | 98.8% (1198 of 1212) | `make coverage` |
+| Line coverage of the regulator's RTL after exclusions, whole test list | at least 90% | 99.6% (2776 of 2786) | `make coverage` |
+| Branch coverage of the regulator's RTL after exclusions | at least 90% | 98.8% (1203 of 1217) | `make coverage` |
 | Cover points of the test plan | every one hit | 76 of 76 | `make coverage` |
 | Synthesis at 2.78 ns, ASAP7 slow corner, by the tool's layout estimate | no negative slack | +6 ps, 84,941 cells, 15,429 registers, 12,197 um2 | `make synth` |
 
@@ -455,7 +451,7 @@ also list weaknesses that no failing test line shows.
 | Gate-level tests check the ports only | Under GATE_LEVEL the checker, the cover points and the latency and compensator comparisons are left out, so the netlist runs check Vout, settling, the status and telemetry reads and the fault causes. |
 | Mutant M10 waived | Its equivalence proof ran past its time limit on a loaded machine since the short-pulse carry joined the DPWM channel, so it is waived with that reason (`dv/mutants/waivers.txt`). |
 | Soft-start timeout at the top level | No top-level test reaches SS_TIMEOUT. The compensator and protection benches and the formal proof of the causes cover it. |
-| CI time | One run of `.ci/run` on 8 cores took 53.5 minutes against the 30 minutes aimed at, and the coverage step alone set that time. The test list now runs 231 lines in the simulator and again in Verilator, and the Verilator builds of the two top-level testbenches took about 15 and 5 minutes on a loaded machine. A run on two cores was not timed. It is expected to take well over an hour and may not fit in the two hours that CI allows. |
+| CI time | One run of `.ci/run` on 8 cores took 43.8 minutes against the 30 minutes aimed at, and the coverage step alone set that time. The test list runs 240 lines in the simulator and again in Verilator. A run on two cores was not timed. It is expected to take well over an hour and may not fit in the two hours that CI allows. |
 | Branches not reached | 14 branches of the regulator's RTL are never hit and are not excluded, among them the saturation of the 32-bit phase timers after 11.9 s. In the DPC the saturation branches of two counters that only the assertions of the throttle read are not reached. The one coverage point that Verilator gives the reciprocal table of the class split is never counted, because the count goes to another counter, so it is excluded with that reason (`dv/coverage/exclusions_dpc.txt`). Classes of one cluster are split in `dpc_split` and the random tests. Runs of known issues are left out of the coverage data. |
 
 ### DPC
