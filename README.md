@@ -450,7 +450,7 @@ also list weaknesses that no failing test line shows.
 | Stuck ready after a brief low | A stage whose synchronized ready is low for one cycle after its enable falls and then high again lets the phase reach OFF, so the stuck stage is reported as a wake timeout at its next wake, not as ready stuck (Design Review, RT6). |
 | Gate-level tests check the ports only | Under GATE_LEVEL the checker, the cover points and the latency and compensator comparisons are left out, so the netlist runs check Vout, settling, the status and telemetry reads and the fault causes. |
 | Mutant M10 waived | Its equivalence proof ran past its time limit on a loaded machine since the short-pulse carry joined the DPWM channel, so it is waived with that reason (`dv/mutants/waivers.txt`). |
-| Soft-start timeout at the top level | No top-level test reaches SS_TIMEOUT. The compensator and protection benches and the formal proof of the causes cover it. |
+| Soft-start timeout at the top level | No top-level test reaches SS_TIMEOUT. The compensator and protection benches and the formal proof of the causes cover it. The cause monitor of the top-level protection tests has no event for SS_TIMEOUT and names rail cause bit 4 NO_PHASE, so a top-level run that reached SS_TIMEOUT would report it as a rail NO_PHASE latched without its event. |
 | CI time | One run of `.ci/run` on 8 cores took 43.8 minutes against the 30 minutes aimed at, and the coverage step alone set that time. The test list runs 240 lines in the simulator and again in Verilator. A run on two cores was not timed. It is expected to take well over an hour and may not fit in the two hours that CI allows. |
 | Branches not reached | 14 branches of the regulator's RTL are never hit and are not excluded, among them the saturation of the 32-bit phase timers after 11.9 s. In the DPC the saturation branches of two counters that only the assertions of the throttle read are not reached. The one coverage point that Verilator gives the reciprocal table of the class split is never counted, because the count goes to another counter, so it is excluded with that reason (`dv/coverage/exclusions_dpc.txt`). Classes of one cluster are split in `dpc_split` and the random tests. Runs of known issues are left out of the coverage data. |
 
