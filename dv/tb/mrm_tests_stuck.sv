@@ -342,6 +342,20 @@ module mrm_tests_stuck
     check(tb.i_phase_ready[p], $sformatf("%s: ready of phase %0d low at the report", what, p));
   endtask
 
+  // Rail stopped with the stage of phase p holding ready, up to its first report
+  task automatic stop_held(input string what, input int p, output bit ok);
+    mrm_plant_set($sformatf("ready_stuck%0d", p), 1.0);
+    tb.u_prot.write_rail_en(0);
+    tb.u_lib.wait_cycles(4);
+    check(tb.o_phase_en == '0, $sformatf("%s: enables 0x%02h after RAIL_EN cleared", what,
+                                         tb.o_phase_en));
+    guard_start(p);
+    wait_first_report(what, p, ok);
+    if (!ok) return;
+    tb.u_lib.wait_cycles(8);
+    check_reported($sformatf("%s first report", what), p);
+  endtask
+
   // READY_STUCK alone on phase p, reported on o_irq and in IRQ_STATUS
   task automatic check_reported(input string what, input int p, input data_t rail = '0);
     tb.u_lib.rd_check(cause_addr(p), data_t'(1 << READY_STUCK), 32'hFFFF_FFFF, $sformatf(
@@ -456,17 +470,8 @@ module mrm_tests_stuck
     set_up(8, '1, LOAD_A, ok);
     if (!ok) return;
 
-    // Rail stopped with the stage of phase p holding ready
-    mrm_plant_set($sformatf("ready_stuck%0d", p), 1.0);
-    tb.u_prot.write_rail_en(0);
-    tb.u_lib.wait_cycles(4);
-    check(tb.o_phase_en == '0, $sformatf("stuck_clear: enables 0x%02h after RAIL_EN cleared",
-                                         tb.o_phase_en));
-    guard_start(p);
-    wait_first_report("stuck_clear", p, ok);
+    stop_held("stuck_clear", p, ok);
     if (!ok) return;
-    tb.u_lib.wait_cycles(8);
-    check_reported("stuck_clear first report", p);
     check_phase("stuck_clear first report", p, STATE_OFF_WAIT, 1, 0);
     check_status("stuck_clear first report", others, NPH - 1);
 
@@ -544,16 +549,8 @@ module mrm_tests_stuck
     if (!ok) return;
 
     // Rail stopped, no rail cause while RAIL_EN is clear
-    mrm_plant_set($sformatf("ready_stuck%0d", p), 1.0);
-    tb.u_prot.write_rail_en(0);
-    tb.u_lib.wait_cycles(4);
-    check(tb.o_phase_en == '0, $sformatf("stuck_clear_one: enables 0x%02h after RAIL_EN cleared",
-                                         tb.o_phase_en));
-    guard_start(p);
-    wait_first_report("stuck_clear_one", p, ok);
+    stop_held("stuck_clear_one", p, ok);
     if (!ok) return;
-    tb.u_lib.wait_cycles(8);
-    check_reported("stuck_clear_one first report", p);
     tb.u_lib.rd_check(A_RAIL_CAUSE, 32'h0, 32'hFFFF_FFFF,
                       "stuck_clear_one: RAIL_CAUSE with RAIL_EN clear");
     check_status("stuck_clear_one first report", '0, 0);
