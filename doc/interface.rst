@@ -185,7 +185,8 @@ Offset    Name               Access  Reset       Fields
                                                  [23:16] SETTLE_COUNT, updates (10 to 255)
 0x060     EST_CFG            RW      10          [4:0] EST_K (6 to 16)
 0x064     HYST               RW      0           [15:0] shed hysteresis, 1/64 A, unsigned
-0x068     DWELL              RW      36000       Minimum dwell between add and shed
+0x068     DWELL              RW      36000       Shed dwell, ticks (Block Specification,
+                                                 section 8.5)
 0x06C     ADD_TH_A           RW      0           [15:0] ADD_TH[2], [31:16] ADD_TH[3], 1/64 A,
                                                  unsigned
 0x070     ADD_TH_B           RW      0           [15:0] ADD_TH[4], [31:16] ADD_TH[5], unsigned

@@ -1228,17 +1228,18 @@ when that is more than the present count, several phases at a time. It falls
 by one, shedding the highest rank, when all of the following hold.
 
 * est < ADD_TH[N] - HYST, signed.
-* DWELL ticks have passed since the last change of N, whatever its cause.
+* More than DWELL ticks have passed since the last change of N, whatever its
+  cause.
 * No hint holds rank N - 1 or a higher rank.
 * The fast path is not active and has not been active in the last DWELL ticks.
 
 Entering automatic mode keeps the present N. The count then changes only at
 estimate updates under the rules above, and the dwell runs from the last change
-of N, not from the change of mode. A count that has been steady for DWELL ticks
-can therefore shed one phase at the first update, and the next phase no sooner
-than DWELL ticks later. The mode change never removes phases in one step,
-which a user expects because the estimate may lag a load that fixed mode was
-carrying.
+of N, not from the change of mode. A count that has been steady for more than
+DWELL ticks can therefore shed one phase at the first update, and the next phase
+only more than DWELL ticks later. The mode change never removes phases in one
+step, which a user expects because the estimate may lag a load that fixed mode
+was carrying.
 
 8.6 Current balance and ramps
 -----------------------------
