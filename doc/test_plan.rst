@@ -207,7 +207,9 @@ Adding and shedding             ``phase_ctrl``,                     ``c_add_seve
                                 ``top_auto_count``,
                                 ``top_auto_count_2``,
                                 ``top_shed_fast``,
-                                ``top_shed_fast_path``
+                                ``top_shed_fast_path``,
+                                ``top_auto_entry``,
+                                ``top_hint_order``
 Current balance                 ``phase_balance``,                  ``c_trim_limit``
                                 ``top_sharing_120``,
                                 ``top_sharing_240``

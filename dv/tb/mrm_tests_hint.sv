@@ -173,9 +173,10 @@ module mrm_tests_hint
   // Automatic count monitor
   // ---------------------------------------------------------------------------
   // At every estimate update the target count must follow the adding and
-  // shedding rules. Decisions that fall within COUNT_MARGIN ticks of a dwell
-  // boundary are not judged, because the exact cycle of the boundary is a
-  // design choice.
+  // shedding rules. The decision monitor below does not judge decisions that
+  // fall within COUNT_MARGIN ticks of a dwell boundary; at the boundary itself
+  // this monitor judges only that no shed comes DWELL ticks or fewer after the
+  // previous change of the count or after the fast path.
   longint           count_change_cycle = -1_000_000_000;
   longint           fast_cycle = -1_000_000_000;
   int               count_prev_r = 0;
@@ -232,7 +233,7 @@ module mrm_tests_hint
           shed_steps++;
           if (c - count_change_cycle < shed_gap_min) shed_gap_min = int'(c - count_change_cycle);
           check(d == -1, $sformatf("count fell from %0d to %0d in one step", count_prev_r, n));
-          check(c - count_change_cycle >= longint'(dwell), $sformatf(
+          check(c - count_change_cycle > longint'(dwell), $sformatf(
                 "count fell to %0d %0d ticks after the previous change, DWELL %0d",
                 n,
                 c - count_change_cycle,

@@ -347,7 +347,7 @@ module mrm_tests_hint_rules
   // ---------------------------------------------------------------------------
   localparam int ENTRY_DWELL = 14400;
 
-  // Falls after the given cycle, one phase each and DWELL apart
+  // Falls after the given cycle, one phase each and more than DWELL apart
   task automatic check_falls(input string what, input longint from, input longint last_change,
                              input int start, input int stop, input longint first_at);
     int expect_count;
@@ -358,7 +358,7 @@ module mrm_tests_hint_rules
       if (change_q[k] <= from) continue;
       check(count_q[k] == expect_count - 1, $sformatf(
             "%s: count %0d after %0d, expected one phase less", what, count_q[k], expect_count));
-      check(change_q[k] - previous >= longint'(ENTRY_DWELL), $sformatf(
+      check(change_q[k] - previous > longint'(ENTRY_DWELL), $sformatf(
             "%s: fall to %0d %0d ticks after the previous change, DWELL %0d",
             what,
             count_q[k],
