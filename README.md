@@ -213,20 +213,22 @@ either column. The Verilator builds leave the code that runs once
 unoptimized, which shortens the build of each testbench and changes neither
 the runs nor their coverage data.
 
-Release 1.2.1 was timed in one run of `.ci/run` on a clean clone with an
-empty HOME on this 8-core machine, with no other job running. It took 2,630 s
-(43.8 minutes), past the half hour aimed at. The formal proofs and their
-controls ran first, alone, and then the three other steps shared the run
-slots. The coverage step was the last to end and set that time.
+The present tree was timed in one run of `.ci/run` on a clean clone with an
+empty HOME on this 8-core machine, with no other job running. It took 1,765 s
+(29.4 minutes), within the half hour aimed at. The CI run of the previous
+landing, on the same RTL and test list, reported 2,891 s (48.2 minutes) on
+its own machine, so the half hour is not met on every machine. The formal
+proofs and their controls ran first, alone, and then the three other steps
+shared the run slots. The coverage step was the last to end and set that time.
 
 | Step | Wall time in that run | Result |
 |---|---|---|
 | `make lint`, `make elab` | under 10 s | passed |
-| `make formal` | 214 s | passed, 19 of 19 |
-| `make formal-controls` | 56 s, beside `make formal` | passed, 9 of 9 |
-| `make mutants` | 1,103 s | passed, 44 killed, 15 proved equivalent, 1 waived |
-| `make test` | 1,928 s | passed, 240 lines, 214 passed, 26 known issues |
-| `make coverage` | 2,410 s | passed |
+| `make formal` | 153 s | passed, 19 of 19 |
+| `make formal-controls` | 34 s, beside `make formal` | passed, 9 of 9 |
+| `make mutants` | 1,114 s | passed, 44 killed, 15 proved equivalent, 1 waived |
+| `make test` | 1,201 s | passed, 240 lines, 214 passed, 26 known issues |
+| `make coverage` | 1,606 s | passed |
 
 A run on two cores was not timed.
 
@@ -451,7 +453,7 @@ also list weaknesses that no failing test line shows.
 | Gate-level tests check the ports only | Under GATE_LEVEL the checker, the cover points and the latency and compensator comparisons are left out, so the netlist runs check Vout, settling, the status and telemetry reads and the fault causes. |
 | Mutant M10 waived | Its equivalence proof ran past its time limit on a loaded machine since the short-pulse carry joined the DPWM channel, so it is waived with that reason (`dv/mutants/waivers.txt`). |
 | Soft-start timeout at the top level | No top-level test reaches SS_TIMEOUT. The compensator and protection benches and the formal proof of the causes cover it. The cause monitor of the top-level protection tests has no event for SS_TIMEOUT and names rail cause bit 4 NO_PHASE, so a top-level run that reached SS_TIMEOUT would report it as a rail NO_PHASE latched without its event. |
-| CI time | One run of `.ci/run` on 8 cores took 43.8 minutes against the 30 minutes aimed at, and the coverage step alone set that time. The test list runs 240 lines in the simulator and again in Verilator. A run on two cores was not timed. It is expected to take well over an hour and may not fit in the two hours that CI allows. |
+| CI time | One run of `.ci/run` on this 8-core machine took 29.4 minutes, within the 30 minutes aimed at, but the CI run of the previous landing on the same RTL and tests took 48.2 minutes on its machine, and the coverage step alone sets the time. The test list runs 240 lines in the simulator and again in Verilator. A run on two cores was not timed. It is expected to take well over an hour and may not fit in the two hours that CI allows. |
 | Branches not reached | 14 branches of the regulator's RTL are never hit and are not excluded, among them the saturation of the 32-bit phase timers after 11.9 s. In the DPC the saturation branches of two counters that only the assertions of the throttle read are not reached. The one coverage point that Verilator gives the reciprocal table of the class split is never counted, because the count goes to another counter, so it is excluded with that reason (`dv/coverage/exclusions_dpc.txt`). Classes of one cluster are split in `dpc_split` and the random tests. Runs of known issues are left out of the coverage data. |
 
 ### DPC
