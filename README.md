@@ -453,7 +453,7 @@ also list weaknesses that no failing test line shows.
 | Gate-level tests check the ports only | Under GATE_LEVEL the checker, the cover points and the latency and compensator comparisons are left out, so the netlist runs check Vout, settling, the status and telemetry reads and the fault causes. |
 | Mutant M10 waived | Its equivalence proof ran past its time limit on a loaded machine since the short-pulse carry joined the DPWM channel, so it is waived with that reason (`dv/mutants/waivers.txt`). |
 | Soft-start timeout at the top level | No top-level test reaches SS_TIMEOUT. The compensator and protection benches and the formal proof of the causes cover it. The cause monitor of the top-level protection tests has no event for SS_TIMEOUT and names rail cause bit 4 NO_PHASE, so a top-level run that reached SS_TIMEOUT would report it as a rail NO_PHASE latched without its event. |
-| CI time | One run of `.ci/run` on this 8-core machine took 29.4 minutes, within the 30 minutes aimed at, but the CI run of the previous landing on the same RTL and tests took 48.2 minutes on its machine, and the coverage step alone sets the time. The test list runs 240 lines in the simulator and again in Verilator. A run on two cores was not timed. It is expected to take well over an hour and may not fit in the two hours that CI allows. |
+| CI time | One run of `.ci/run` on this 8-core machine took 29.4 minutes, within the 30 minutes aimed at, but the CI run of the previous landing on the same RTL and test list took 48.2 minutes on its machine, and the coverage step alone sets the time. The test list runs 240 lines in the simulator and again in Verilator. A run on two cores was not timed. It is expected to take well over an hour and may not fit in the two hours that CI allows. |
 | Branches not reached | 14 branches of the regulator's RTL are never hit and are not excluded, among them the saturation of the 32-bit phase timers after 11.9 s. In the DPC the saturation branches of two counters that only the assertions of the throttle read are not reached. The one coverage point that Verilator gives the reciprocal table of the class split is never counted, because the count goes to another counter, so it is excluded with that reason (`dv/coverage/exclusions_dpc.txt`). Classes of one cluster are split in `dpc_split` and the random tests. Runs of known issues are left out of the coverage data. |
 
 ### DPC
